@@ -1,0 +1,1268 @@
+Nobeoka-ROC interface specification
+====================================
+
+Nobeoka-ROC is the digital half of a 64-channel self-triggering charge
+readout chip. Up to 100 chips sit on one tile, run from one 64 MHz clock and
+one reset, and pass 64-bit packets over 8b10b links toward one controller.
+This document states everything that can be seen at the chip's pins and in
+its registers. The reference model and the tests are written from it, so
+every number they need is given here once.
+
+Conventions
+-----------
+
+A *cycle* is one period of ``clk`` (15.625 ns). Cycle *n* is the interval
+that starts at rising edge *n*. The *tile time* ``t(n)`` is the value of the
+32-bit tile-time counter during cycle *n*. It counts up by one every cycle
+and wraps from ``2^32 - 1`` to 0. A *tick* is one unit of tile time, so one
+cycle. All time comparisons are wrap-aware: ``a`` is older than ``b`` when
+the 32-bit difference ``b - a``, read as a signed number, is positive.
+
+Ports are numbered north 0, east 1, south 2, west 3. Bit fields are written
+``[high:low]``. Reset values are given in hexadecimal.
+
+Top-level ports
+---------------
+
+The top module is ``nbk_chip``. Its parameter ``NUM_CHANNELS`` (default 64)
+exists only so that layout can run at a reduced size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 64 MHz core clock, also the link oversampling clock
+   * - ``rst_n``
+     - in
+     - 1
+     - tile reset, active low, asynchronous assert, synchronized inside
+   * - ``disc``
+     - in
+     - 64
+     - discriminator outputs, asynchronous
+   * - ``adc_start``
+     - out
+     - 64
+     - start of conversion, a one-cycle pulse per conversion
+   * - ``adc_done``
+     - in
+     - 64
+     - end of conversion, a one-cycle pulse, synchronous to ``clk``
+   * - ``adc_code``
+     - in
+     - 64 x 8
+     - conversion result of channel *c* in ``adc_code[8c+7:8c]``, valid in
+       the cycle of ``adc_done``
+   * - ``link_rx``
+     - in
+     - 4
+     - serial inputs, 16 Mb/s, 8b10b
+   * - ``link_tx``
+     - out
+     - 4
+     - serial outputs, 16 Mb/s, 8b10b, driven from a flop
+   * - ``fe_channel_enable``
+     - out
+     - 64
+     - analog channel enables (register ``CH_ENABLE``)
+   * - ``fe_threshold_trim``
+     - out
+     - 64 x 4
+     - threshold trim of channel *c* in ``[4c+3:4c]`` (registers ``TRIM``)
+   * - ``fe_test_pulse_level``
+     - out
+     - 8
+     - test-pulse DAC level (register ``TEST_PULSE``)
+
+Every output is driven from a flop. ``link_tx`` is 0 while the chip or the
+port is in reset. The front-end configuration outputs follow a register
+write from the cycle after the write is executed.
+
+Discriminator
+~~~~~~~~~~~~~
+
+``disc`` is asynchronous. A pulse must stay high for at least 2 cycles and
+low for at least 2 cycles between pulses, or it may be missed. A rising edge
+that happens inside cycle *n* is first sampled high by edge *n + 1*. The
+*stamp* of that hit is ``t(n)``, the tile time of the cycle in which the edge
+happened. Put the other way, the stamp is the tile time at the first edge
+that samples the rising edge, minus a fixed offset of 1. A rising edge that
+coincides with a clock edge may be taken as happening in either cycle.
+
+The stamp is exact across counter wrap and across a sync, because it is
+taken from the tile time of the cycle in which the edge happened, whatever
+happens to the counter while the edge crosses the synchronizer.
+
+ADC handshake and the hit sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel is *idle* when it has no sequence in progress and its hold-off has
+ended. For a discriminator edge in cycle *n* the channel logic sees the
+synchronized edge in cycle *n + 2*. If the channel is enabled, its trigger
+source is on (``MODE``) and it is idle in cycle *n + 2*, the hit is taken:
+
+* ``adc_start`` is high in cycle *n + 3* for the first sample.
+* The converter answers with ``adc_done`` high for one cycle *m*, with the
+  code on ``adc_code``. The earliest allowed *m* is the cycle after
+  ``adc_start``.
+* For ``SAMPLES`` + 1 samples in all, the next ``adc_start`` is high in cycle
+  *m + 1*.
+* The hit is complete after its last ``adc_done``. Its FIFO entry is written
+  at edge *m + 1*.
+* The channel is blind for ``HOLDOFF`` cycles after that edge, so it is idle
+  again from cycle *m + 1 + HOLDOFF*.
+
+A rising edge seen while the channel is not idle is ignored and not counted.
+
+Two limits end a conversion early. A conversion is aborted when its
+``adc_done`` has not come by the cycle *s + CONV_TIMEOUT*, where *s* is the
+cycle of its ``adc_start``, or by the cycle whose tile time is
+``stamp + HORIZON - 3``, whichever is earlier. An ``adc_done`` in that cycle
+still counts. On an abort the hit ends with the samples it already has, its
+entry is written at the next edge and the hold-off starts there. A hit with
+no sample makes no entry. Every abort is counted in the channel's
+``CH_TIMEOUTS`` counter and raises an error event of class ``CONV_TIMEOUT``.
+An ``adc_done`` that arrives while the channel has no conversion running is
+ignored and counted in ``CH_LATE_DONE``. The converter must not answer an
+aborted conversion after the next ``adc_start`` of the same channel.
+
+With these rules every hit is in its channel FIFO no later than the cycle
+whose tile time is ``stamp + HORIZON - 1``. The merge releases a hit only
+from tile time ``stamp + HORIZON + 1`` on, which is what keeps the output in
+time order (see `Time-order merge`_).
+
+Other trigger sources
+~~~~~~~~~~~~~~~~~~~~~
+
+``MODE`` selects which sources start a hit sequence. A channel takes a hit
+from the first source that fires while it is idle.
+
+* **Self**: the channel's own discriminator, as above.
+* **Cross**: any enabled channel's synchronized rising edge in cycle *n + 2*
+  makes every other idle, enabled channel start a sequence as if its own
+  discriminator had risen in the same cycle *n*, with the same stamp.
+* **Periodic forced**: when the tile time is a multiple of ``PERIOD``
+  (``t mod PERIOD = 0``, evaluated on the low bits when ``PERIOD`` is a power
+  of two, otherwise by a down counter reloaded with ``PERIOD`` at every
+  firing), every idle, enabled channel starts a sequence with stamp equal to
+  that tile time. ``PERIOD`` must be at least 256.
+* **Injection**: when the tile time equals ``INJ_TIME``, every channel in
+  ``INJ_MASK`` writes one entry with stamp ``INJ_TIME``, one sample and code
+  ``INJ_CODE`` without using the ADC, if its FIFO has room. Injection does
+  not need the channel to be enabled or idle and does not start a hold-off.
+
+Channel FIFO and drop runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a four-entry FIFO. An entry holds one hit: stamp, epoch,
+sample count and up to four codes. When a hit completes and the FIFO is
+full, the hit is dropped and counted in ``CH_DROPS``, and the channel opens a
+*drop run* holding the first stamp, the last stamp and the count of the hits
+dropped. While a run is open, every later completed hit also joins the run,
+which keeps the channel's output in stamp order. The run is written as one
+FIFO entry as soon as two entries are free, so that the run never takes the
+only free entry and blocks every following hit. After the run is written,
+new hits are written normally. A run's count saturates at 1023 and its
+span (last stamp minus first stamp) at ``2^18 - 1``.
+
+A drop run is ordered by its first stamp.
+
+Link layer
+----------
+
+Bits, characters and packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bit lasts 4 cycles, so the line rate is 16 Mb/s. Characters are 8b10b
+coded as in IEEE 802.3 clause 36, with running disparity, and sent bit *a*
+first. A character lasts 40 cycles. A packet is one start-of-packet
+K-character followed by the 64 packet bits as eight data characters, most
+significant byte first. A packet occupies 9 characters, 360 cycles.
+
+The transmitter's serializer changes ``link_tx`` only at edges that are a
+multiple of 4 cycles apart. The *commit edge* of a character is the rising
+edge at which ``link_tx`` changes to the character's first bit. The *arrival
+edge* of a character at a receiver is the first rising edge at which
+``link_rx`` carries that first bit. The *link delay* is arrival edge minus
+commit edge. A wire that shows ``link_tx`` unchanged at the far ``link_rx``
+in the same cycle has a link delay of 1. A line model that delays the signal
+by *k* whole cycles, plus any fraction of a cycle, has a link delay of
+*k + 1*. The chip measures every arrival edge on its free-running 16-bit
+residence counter, so the controller's model can reproduce delays,
+turnarounds and residence times exactly from these definitions.
+
+K-characters
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 8 64
+
+   * - name
+     - code
+     - byte
+     - use
+   * - IDLE
+     - K28.5
+     - BC
+     - sent when nothing else is due, comma
+   * - SOP_HIT
+     - K28.1
+     - 3C
+     - start of an untagged hit packet, comma
+   * - SOP_TAG
+     - K28.6
+     - DC
+     - start of a hit packet tagged with a matching trigger
+   * - SOP_CTRL
+     - K27.7
+     - FB
+     - start of every other packet
+   * - SYNC
+     - K28.0
+     - 1C
+     - sync group, followed by a four-character field
+   * - TRIG
+     - K28.2
+     - 5C
+     - trigger group, followed by a four-character field
+   * - PROBE_REPLY
+     - K28.3
+     - 7C
+     - probe reply group, followed by a four-character field
+   * - XON
+     - K28.4
+     - 9C
+     - the sender's receive FIFOs have room
+   * - XOFF
+     - K23.7
+     - F7
+     - start no new packet after the current one
+   * - PROBE
+     - K29.7
+     - FD
+     - link delay probe, the far end answers with PROBE_REPLY
+   * - PROBE_ALL
+     - K30.7
+     - FE
+     - start probes on every failover-mask port and pass it on downstream
+
+K28.7 is never sent. A receiver word-aligns on every comma (K28.1 and K28.5),
+so on every idle and every untagged hit packet.
+
+K-groups
+~~~~~~~~
+
+SYNC, TRIG and PROBE_REPLY are *field groups*: the K-character followed by
+four data characters ``d0`` to ``d3``. All other K-characters stand alone.
+A group is atomic, but it may be inserted between any two characters,
+including between two characters of a packet. The receiver removes it before
+deframing, so it never becomes part of a packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 26 34
+
+   * - character
+     - SYNC
+     - TRIG
+     - PROBE_REPLY
+   * - ``d0``
+     - correction[7:0]
+     - age[7:0]
+     - turnaround[7:0]
+   * - ``d1``
+     - correction[15:8]
+     - age[15:8]
+     - turnaround[15:8]
+   * - ``d2[6:0]``
+     - sync sequence number
+     - trigger ID
+     - replying port's drift counter [6:0] at the probe's arrival edge
+   * - ``d2[7]``
+     - flow-control bit
+     - flow-control bit
+     - flow-control bit
+   * - ``d3``
+     - CRC-8
+     - CRC-8
+     - CRC-8
+
+The CRC-8 is computed over the 32 bits ``{K byte, d0, d1, d2}``, most
+significant bit first, with the polynomial and initial value of the packet
+CRC. The flow-control bit is 1 for XOFF and 0 for XON. A field group whose
+CRC fails, or that contains a K-character or a code error in its field, is
+dropped, counted in the port's ``FIELD_ERR`` counter and has no other effect.
+
+Transmit priority
+~~~~~~~~~~~~~~~~~
+
+At every character boundary the transmitter picks the first of: SYNC, TRIG,
+XON/XOFF, PROBE_REPLY, PROBE, PROBE_ALL, the next character of a packet, a
+new packet's start-of-packet, IDLE. A started group and a started character
+always finish. A new packet starts only if the far end's last flow-control
+state is XON. A packet that has started always finishes, whatever the flow
+state. K-groups are never held by XOFF.
+
+The field of a SYNC or TRIG group is computed at the commit edge of its
+K-character: it is the age at arrival of the copy being forwarded plus the
+residence time, commit edge minus arrival edge, read from the residence
+counter. An age saturates at ``FFFF``. The turnaround of a PROBE_REPLY is its
+commit edge minus the arrival edge of the PROBE it answers.
+
+A PROBE arriving while a PROBE_REPLY is still waiting replaces it (the reply
+answers the newest probe). SYNC and TRIG requests queue one deep per kind
+and port. A new SYNC or TRIG request for a port whose previous request of
+the same kind has not yet started replaces it, and the replaced group is
+never sent on that port. This cannot happen at the specified trigger rate
+(at most one TRIG per 240 cycles).
+
+Flow control
+~~~~~~~~~~~~
+
+Every port has an eight-packet data FIFO and a four-packet command queue
+(see `Router`_). The port's receive state is XOFF when the data FIFO holds 6
+or more packets or the command queue holds 2 or more, and XON again when the
+data FIFO holds 4 or fewer and the command queue 1 or fewer. Occupancy
+counts a packet from the cycle its start-of-packet is decoded.
+
+The transmitter of the same port sends the state:
+
+* as a XON or XOFF character as soon as the state changes,
+* in the flow-control bit of every field group it sends,
+* again (as a character) for every start-of-packet that the port's receiver
+  decodes while the state is XOFF,
+* again every 128 characters in any case.
+
+A XON or XOFF character, or the flow-control bit of a field group whose CRC
+is good, sets the far-end state used by the transmitter from the cycle after
+it is decoded.
+
+**Round-trip budget.** Let the far end start packet *p* (the one that makes
+our occupancy 6) at its commit edge *c*. Our receiver decodes its
+start-of-packet at *c* + *d* + 52 cycles at the latest (link delay *d* at most
+13, 40 cycles of character, 12 cycles of synchronizer, alignment and
+decode). The XOFF state is effective in our transmitter in the next cycle.
+The transmitter may be in the middle of a character (up to 40 cycles) and
+may then owe one started field group (up to 5 characters, 200 cycles) whose
+flow-control bit is already XOFF. At worst the XOFF character follows two
+more field groups that outrank it, each of which already carries the XOFF
+bit, so the far end learns the state within 40 + 200 cycles of the decode
+from the first group's field. The far end's receiver then needs *d* + 40 x 5
++ 12 cycles to check that group. The total is at most 13 + 52 + 1 + 40 + 200
++ 13 + 212 = 531 cycles, under 2 packet times (720 cycles), so the far end
+starts at most packet *p* + 1 after it (packet 7), which finishes in FIFO
+slot 7. Slot 8 remains free, so the FIFO never overflows.
+
+**Refresh budget.** On a saturated upstream link the flow-control refresh
+adds one character per 128, 0.78% of the characters.
+
+Lock
+~~~~
+
+A receiver is *locked* after it has seen ``LOCK_CFG.commas`` commas at the
+same word alignment with no code error between them. A locked receiver loses
+lock when it counts ``LOCK_CFG.errors`` code or disparity errors within a
+window of ``LOCK_CFG.window`` characters. A receiver that is not locked
+delivers no packet and no K-group. Loss of lock is counted in the port's
+``LOCK_LOSS`` counter and raises error class ``LOCK_LOST``.
+
+Phase picker and drift
+~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver samples ``link_rx`` every cycle, four samples a bit. It places
+its sampling point two samples after the transitions it sees and moves that
+point by one sample at a time, with hysteresis, when the transitions move.
+Every move is counted in the port's signed 8-bit *drift counter*, +1 when
+the sampling point moves later. A move may make one bit period 3 or 5 cycles
+long. Exactly one bit is delivered per bit period. The drift counter is
+cleared by the chip reset and by the port's soft link reset and never
+otherwise. The first placement after reset or after loss of lock is not a
+move.
+
+The receiver reconstructs each character's arrival edge from the sampling
+point, so a delay change that the picker has not yet followed moves the
+arrival edge and the drift together. The timing arithmetic below relies on
+that.
+
+Port modes
+~~~~~~~~~~
+
+``PORT_MODE`` sets each port to normal, loopback or PRBS. In loopback, every
+character the receiver decodes is retransmitted unchanged on the same port
+(packets and K-groups are not interpreted), and the port's packet and
+K-group paths are idle. In PRBS mode the transmitter sends the PRBS-7
+sequence ``x^7 + x^6 + 1`` as data characters (8 sequence bits per character,
+one IDLE every 16 characters for alignment) and the receiver checks it and
+counts every bit in error in ``PRBS_ERR``. A test mode returns to normal by
+itself ``PORT_TEST_TIME`` cycles after it was written, so a test mode set on
+the controller's link cannot cut the tile off.
+
+Packets
+-------
+
+Every packet has 64 bits. Bits common to all kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [63:59]
+     - hop count, 0 at the source, plus 1 at every forward
+   * - [58:52]
+     - chip ID: the source for packets toward the controller, the
+       destination for commands. 127 is broadcast, 126 the power-up default
+   * - [51:8]
+     - body
+   * - [7:0]
+     - CRC-8
+
+The kind of a packet is carried by its start-of-packet code: 0 control
+(SOP_CTRL), 1 hit (SOP_HIT), 2 tagged hit (SOP_TAG). The CRC-8 uses the
+polynomial ``x^8 + x^2 + x + 1`` (07), initial value 0, no reflection and no
+final XOR, over the 58 bits ``{kind[1:0], packet[63:8]}``, most significant
+bit first. A start-of-packet code that is corrupted into another one is
+caught by the CRC like any other error.
+
+Hit packet
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [51:46]
+     - channel
+   * - [45:22]
+     - stamp[23:0]
+   * - [21:14]
+     - ADC code
+   * - [13:12]
+     - sample index, 0 to 3
+   * - [11]
+     - multi-match: more than one accepted trigger matched
+   * - [10:8]
+     - trigger ID[2:0] of the lowest matching trigger
+
+An untagged hit (kind 1) has bits [11:8] zero. A tagged hit (kind 2) is a hit
+that matched at least one accepted trigger. A hit with *k* samples leaves as
+*k* packets with sample index 0 to *k* - 1, in that order and consecutively
+in the chip's output.
+
+Control packets
+~~~~~~~~~~~~~~~
+
+Bits [51:49] give the subtype and [48:8] the payload. Unlisted bits are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - sub
+     - name
+     - payload
+   * - 0
+     - time marker
+     - [48:41] tile time[31:24] of the marker, [40:39] epoch
+   * - 1
+     - sync marker
+     - [48:17] jump Δ, [16:10] sync sequence number, [9:8] new epoch
+   * - 2
+     - trigger summary
+     - [48:42] trigger ID, [41] late, [40] busy, [39] missed, [38:23] hit
+       count (saturating at FFFF), [22:8] drop count (saturating at 7FFF)
+   * - 3
+     - drop run
+     - [48:25] first stamp[23:0], [24:15] count, [14] 1 for a hit-buffer run,
+       0 for a channel run
+   * - 4
+     - register reply
+     - [48:41] address, [40:9] data, [8] error (unknown address)
+   * - 5
+     - error report
+     - [48:45] class, [44:39] source (channel or port), [38:23] events of
+       that class since the previous report (saturating at FFFF)
+   * - 6
+     - command
+     - [48] write, [47:40] address, [39:8] data
+   * - 7
+     - flush marker
+     - [48:47] old upstream port, [46:45] new upstream port
+
+A time marker is emitted for every tile time that is a multiple of ``2^24``.
+It leaves in time order with the hits: after every hit older than it, before
+every hit with the same or a newer stamp. With the last marker's high byte
+the controller rebuilds a hit's 32-bit stamp from its 24 bits.
+
+A sync marker leaves at every sync, after every record of the old epoch and
+before every record of the new one. Δ is the new tile time minus the old one
+at the load edge (32 bits, wrapping).
+
+Error classes
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 18 54
+
+   * - class
+     - name
+     - source field
+     - raised by
+   * - 0
+     - CONV_TIMEOUT
+     - channel
+     - an aborted conversion
+   * - 1
+     - LATE_DONE
+     - channel
+     - an ``adc_done`` with no conversion running
+   * - 2
+     - CHANNEL_DROP
+     - channel
+     - a hit dropped because its channel FIFO was full
+   * - 3
+     - BUFFER_DROP
+     - 0
+     - a record dropped because the hit buffer was full
+   * - 4
+     - PACKET_CRC
+     - port
+     - a received packet with a bad CRC
+   * - 5
+     - FIELD_CRC
+     - port
+     - a field group with a bad field
+   * - 6
+     - CODE
+     - port
+     - an 8b10b code or disparity error
+   * - 7
+     - HOP_KILL
+     - port
+     - a packet whose hop count would exceed ``HOP_LIMIT``
+   * - 8
+     - LOCK_LOST
+     - port
+     - a receiver lost lock
+   * - 9
+     - FAILOVER
+     - new port
+     - the upstream port changed by failover
+   * - 10
+     - FIFO_OVERFLOW
+     - port
+     - a packet arrived at a full data FIFO or command queue
+   * - 11
+     - STALE_EPOCH
+     - 0
+     - a record decided as stale (too many syncs pending)
+   * - 12
+     - RUN_SATURATED
+     - channel, or 63 for the hit buffer
+     - a drop run's count or span saturated
+   * - 13
+     - PRBS
+     - port
+     - a PRBS bit error
+   * - 14
+     - PACKET_ABORT
+     - port
+     - a packet cut by a start-of-packet, an idle or a code error
+   * - 15
+     - TRIGGER
+     - 0
+     - a trigger summary flagged late, busy or missed
+
+An error report leaves at most once per 4,096 cycles per class. The report
+carries the source of the first event since the previous report and the
+number of events in between. The counters keep exact totals whatever the
+reports show. A report of class FAILOVER bypasses the rate limit.
+
+Hit path
+--------
+
+Records and epochs
+~~~~~~~~~~~~~~~~~~
+
+Every hit, drop run and marker carries the two-bit epoch in which it was
+stamped. A sync starts a new epoch (see `Timing unit`_). Records of an older
+epoch are always ordered before records of a newer epoch, whatever their
+stamps. Within an epoch, records are ordered by stamp, wrap-aware.
+
+Time-order merge
+~~~~~~~~~~~~~~~~
+
+The merge takes the oldest head of the 64 channel FIFOs. A head with stamp
+*s* is *releasable* once ``now - HORIZON`` is newer than *s*, that is from
+tile time ``s + HORIZON + 1`` on, or at once if it belongs to an older epoch
+whose sync happened ``HORIZON`` or more cycles ago. A multi-sample hit leaves
+as one record per sample on consecutive cycles. Equal stamps on several
+channels leave in ascending channel order within one merge group of eight
+channels; across groups the order of equal stamps is free. A time marker
+with stamp *k* x 2^24 leaves after every record older than it and before
+every record with stamp *k* x 2^24 or newer. The merge delivers one record
+per cycle and never stalls on the hit buffer.
+
+The merge exports its *low-water mark*: the oldest stamp it may still
+deliver, the minimum of its visible heads and ``now - HORIZON``.
+
+Loss-free rate: the merge and buffer lose nothing while every channel has at
+most four hits within any ``HORIZON`` ticks and the whole chip delivers at
+most one record per cycle on average over any 2,048 cycles. The 1,800-hit
+burst target is met with single-sample hits spread over 64 channels at that
+rate.
+
+Hit buffer
+~~~~~~~~~~
+
+The buffer holds 2,048 records of 64 bits in two single-port banks. It takes
+one record per cycle. When four or fewer entries are free, it takes no more
+hits: they are dropped, counted in ``BUF_DROPS`` and folded into a pending
+buffer run (first stamp, last stamp, count). Markers are always taken while
+any entry is free. A pending run is written at its place in the stream once
+``RUN_ROOM`` entries are free, or just before a marker, which closes it so
+that a run never spans a marker. While a run is pending, every arriving hit
+joins it.
+
+Readout modes
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - mode
+     - what leaves the chip
+   * - streaming
+     - every hit untagged, every drop run, time and sync markers. TRIG
+       groups are forwarded but produce nothing here.
+   * - triggered
+     - every hit inside the window of an accepted trigger, tagged, trigger
+       summaries, time and sync markers. Drop runs are counted in summaries
+       and not sent.
+   * - combined
+     - every hit, tagged if it matches an accepted trigger and untagged
+       otherwise, every drop run, trigger summaries, time and sync markers.
+
+Triggers
+~~~~~~~~
+
+A TRIG group carries a 7-bit trigger ID and an age. The chip accepts the
+first copy of a trigger ID from any port of its failover mask (see
+`Timing unit`_ for its time *T*). Let *last* be the last ID taken. An ID
+*n* with ``(n - last) mod 128`` in 1 to 63 is new, and the
+``(n - last) mod 128 - 1`` IDs in between are *missed*: each gets a summary
+with the missed flag and zero counts. Any other ID is a duplicate and is
+ignored. After reset, the first TRIG is new with nothing missed.
+
+A new trigger is accepted when its age at arrival is at most ``LATENCY``
+(L) and its table slot, ID mod 8, is free. A trigger whose age exceeds L gets
+a summary flagged late, one whose slot is busy a summary flagged busy. Such
+a trigger matches nothing. An age of exactly L is accepted.
+
+Window matching
+~~~~~~~~~~~~~~~
+
+A hit with stamp *s* matches an accepted trigger *T* when
+``T - PRE <= s <= T + POST``, compared wrap-aware. Let
+``D = now - L - PRE - G`` with ``G`` = 256 cycles, the fixed latency from a
+TRIG's K-character arrival to its table entry. A record is *decidable* when
+its stamp is older than *D*. The matcher decides records one per cycle in
+buffer order.
+
+A hit that matches leaves tagged with the ID of the lowest matching trigger,
+counted in ring order from the oldest occupied slot, with the multi-match
+flag set when more than one trigger matched. It counts only in that
+trigger's summary. A drop run is decided once its last stamp is decidable,
+and its count is added to the drop count of every accepted trigger whose
+window overlaps the span [first, last].
+
+The *decided time* is the oldest of *D*, the stamp of the oldest record not
+yet decided (in the buffer or its pending run) and the merge's low-water
+mark. A trigger retires, and its summary leaves, once the decided time is
+newer than ``T + POST``. Its summary therefore leaves after every hit it
+counts. A quiet chip retires triggers on time, and a stalled one never
+retires a trigger before its hits are decided. Markers always pass the
+matcher in order.
+
+If the output is held (XOFF), the matcher stops reading, retirement stops
+and later triggers may find their slot busy. This is the intended overload
+behaviour.
+
+Epochs and sync
+~~~~~~~~~~~~~~~
+
+At a sync the tile time jumps by Δ and a new epoch starts. The matcher keeps
+the Δ of every sync whose sync marker it has not yet read, up to three, and
+compares a record of an older epoch after adding those Δs to its stamp.
+Trigger times in the table are moved by Δ at the load edge. If a fourth sync
+comes while records of the oldest pending epoch remain undecided, those
+records are decided as matching no trigger, and each raises
+``STALE_EPOCH``. Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
+never cause this.
+
+Timing unit
+-----------
+
+Tile time and residence counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile time counts every cycle and is loaded only by a sync. The residence
+counter is a free-running 16-bit counter that nothing loads. Arrival and
+commit edges, turnarounds, round trips and residence times are all taken
+from it.
+
+Probes and link delay
+~~~~~~~~~~~~~~~~~~~~~
+
+A probe on port *p* is sent when ``ACTION.probe`` has bit *p* set, or on
+every port of ``ROUTE.failover`` when a PROBE_ALL is accepted. The far end
+answers every PROBE with a PROBE_REPLY carrying its turnaround and the low
+seven bits of its own receiver's drift counter latched at the PROBE's
+arrival edge. The prober takes:
+
+* ``rtt`` = reply arrival edge - probe commit edge,
+* ``ta`` = the turnaround field,
+* ``far`` = the drift field, sign-extended from 7 bits,
+* ``own`` = its own drift counter on port *p* at the reply's arrival edge,
+* ``sum = rtt - ta - far - own``, 16 bits,
+* ``delay = sum >> 1`` (arithmetic), with ``DELAY.asym`` set when sum is odd.
+
+The *effective delay* of the port at any edge is ``delay`` plus the port's
+drift counter at that edge. A picker move on either end after the probe is
+then followed exactly, and so is a move between a probe and a sync. The
+method assumes the two directions of a link had equal delay when their
+receivers were last reset; an odd sum flags a link where this does not
+hold. After a soft link reset of either end, both ends must be reset and the
+link probed again.
+
+A PROBE_ALL is accepted on any port of the failover mask, unless another was
+accepted in the last 4,096 cycles. An accepted PROBE_ALL probes every port
+of the failover mask and is passed on, as a PROBE_ALL, on every port of
+``COMMAND_MASK``.
+
+Sync
+~~~~
+
+The controller sends SYNC with correction 0 and a sequence number. A chip
+accepts a SYNC with a good field on any port of its failover mask, unless
+its sequence number is one of the last 64 taken (the rule of trigger IDs,
+without missed reports). At the arrival edge *a* of the K-character, the
+*age* is ``correction + effective delay of that port at a``. The tile time is
+loaded at the edge *e* at which the field check completes so that
+``t(e) = age + (e - a)``, with ``e - a`` read from the residence counter.
+Every chip therefore holds the same tile time in the same cycle, which is
+the controller's count of cycles since the commit edge of its SYNC.
+
+The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
+correction ``age + (commit edge - a)`` computed by the transmitter. The jump
+Δ = (loaded value) - (value the counter would have had), the epoch advances
+by one, and the sync marker carries Δ and the sequence number. The loaded
+time counts as the new epoch from edge *e*.
+
+Trigger time
+~~~~~~~~~~~~
+
+The controller sends TRIG with the age equal to its own latency from the
+trigger moment to the commit edge. A chip computes the age at arrival as
+``field + effective delay`` (16 bits, saturating) and the trigger time
+``T = t(a) - age``. Only the accepted copy of a trigger is forwarded, with
+age ``age + (commit edge - a)``, saturating.
+
+Router
+------
+
+Queues
+~~~~~~
+
+Each port has an eight-packet data FIFO for packets bound upstream and a
+four-packet command queue for commands bound to this chip or downstream.
+Packets with a bad CRC are dropped and counted (``CRC_ERR``). Every packet
+that arrives at the upstream port is a command queue packet. Every packet on
+another port goes to its data FIFO, except command packets (subtype 6),
+which go to the command queue when the port is enabled for commands
+(``CMD_ENABLE``) and are dropped otherwise. A packet arriving at a full queue
+is dropped and counted (``FIFO_OVERFLOW``); flow control prevents this in
+normal operation.
+
+Upstream and downstream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The upstream port is chosen when ``ROUTE`` is written with a non-zero
+failover mask: the lowest-numbered port of the mask that is locked, or if
+none is locked, the lowest-numbered port of the mask. It then changes only
+by another ``ROUTE`` write or by failover, never back on its own. A change
+takes effect at a packet boundary: a packet on the line finishes on the old
+port and the next one goes to the new port. When the upstream port changes,
+its ``CMD_ENABLE`` bit moves with it: if the old port's bit was set it is
+cleared and the new port's bit is set. Software therefore enables commands on
+the current upstream port only, and a chip with two possible parents never
+executes a flooded command twice.
+
+The downstream ports are those of ``COMMAND_MASK``.
+
+Before any upstream port is selected, a chip accepts commands for its chip
+ID, the default ID 126 or the broadcast ID on any port enabled for commands
+and sends each reply on the port the command came in on.
+
+Command handling
+~~~~~~~~~~~~~~~~
+
+A command whose chip ID is this chip's ID or 127 is executed. A command for
+another chip, and every broadcast, is forwarded on every downstream port.
+Commands are taken from the ports' command queues one at a time, in
+round-robin order over the ports. A command is executed in one cycle and its
+reply enters the packet builder's reply queue. A forwarded command leaves the
+queue once every downstream transmitter has taken it.
+
+Weighted round-robin
+~~~~~~~~~~~~~~~~~~~~
+
+Upstream-bound packets come from the local packet builder and from the data
+FIFO of every downstream port. The arbiter serves them in rounds. In each
+round the local source may send one packet and downstream port *p* up to
+``WEIGHT[p]`` packets, in port order, and an input with nothing to send is
+skipped. The next packet is chosen while the current one is on the line, so
+the upstream transmitter does not idle while any input has a packet and the
+far end is XON. Packets from one source keep their order. The order between
+sources is free within these rules.
+
+Hop count
+~~~~~~~~~
+
+Every forwarded packet gets hop count + 1 and a recomputed CRC. A packet
+whose new count would exceed ``HOP_LIMIT`` is dropped and counted
+(``HOP_KILL``). Routes of up to 31 hops work with the reset value.
+
+Hold and ordered route change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing ``ROUTE.hold`` = 1 makes the chip stop sending upstream after the
+reply to that write, which is its last packet on the current upstream port.
+The chip keeps taking packets into its FIFOs, under flow control, and keeps
+executing commands, whose replies wait. The controller then knows that every
+earlier packet through the chip has arrived. It writes ``ROUTE`` with the
+new failover mask and ``hold`` = 0 in one write, and the reply to that write
+is the first packet on the new upstream port.
+
+The controller's procedure for an ordered route change of chip *C*:
+
+#. Set hold on *C* and wait for the reply.
+#. If *C*'s new parent is *C*'s old child, first move that child away by this
+   same procedure.
+#. Write the new ``COMMAND_MASK`` of the new parent, then ``ROUTE`` of *C*
+   with the new mask and hold 0.
+
+Failover
+~~~~~~~~
+
+When the upstream receiver loses lock, the chip moves to the next locked
+port of the failover mask in ascending order (wrapping), enters hold at once
+and sends an error report of class FAILOVER on the new port, which passes
+the hold. It also sends a flush marker as its last packet on the old port,
+where the transmitter still works. The controller clears hold once it has
+seen the flush marker, or has read the old parent's ``FIFO_LEVEL`` for this
+port as zero. Packets lost with a dead link are counted, not recovered.
+
+Bootstrap
+~~~~~~~~~
+
+After reset every chip has ID 126, no upstream port and commands enabled on
+every port. The controller bootstraps breadth-first: it writes ``CHIP_ID``
+of the root through default ID 126, then ``ROUTE`` with the root's upstream
+port, then opens one downstream port of the root at a time with
+``COMMAND_MASK``, gives the chip behind it its ID by a command to 126 and
+sets that chip's ``ROUTE``, and so on. Only one chip with ID 126 may be
+reachable at a time.
+
+Configuration and status
+------------------------
+
+Registers are 32 bits wide behind an 8-bit address. Unlisted addresses read
+0 with the reply's error bit set and ignore writes. RO registers ignore
+writes. A write reply carries the new register value, a read reply the value
+at the cycle the command is executed. Counters are 32 bits, saturate at
+``FFFF FFFF`` and are cleared by reset and by ``ACTION.clear_counters``.
+A counter read returns its value before any increment in the same cycle, and
+the increment is not lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - addr
+     - name
+     - access
+     - reset
+     - fields
+   * - 00
+     - ID_CODE
+     - RO
+     - 4E424B01
+     - chip identification
+   * - 01
+     - CHIP_ID
+     - RW
+     - 7E
+     - [6:0] chip ID
+   * - 02
+     - MODE
+     - RW
+     - 4
+     - [1:0] readout (0 streaming, 1 triggered, 2 combined), [2] self,
+       [3] cross, [4] periodic forced, [5] injection
+   * - 03
+     - ACTION
+     - WO
+     - 0
+     - write 1 to act, reads 0: [3:0] probe port, [4] clear counters,
+       [5] send PROBE_ALL on every port of ``COMMAND_MASK``
+   * - 04
+     - ROUTE
+     - RW
+     - 0
+     - [3:0] failover mask, [8] hold, [13:12] upstream port (RO),
+       [14] upstream valid (RO)
+   * - 05
+     - COMMAND_MASK
+     - RW
+     - 0
+     - [3:0] downstream ports
+   * - 06
+     - CMD_ENABLE
+     - RW
+     - F
+     - [3:0] ports that accept commands
+   * - 07
+     - PORT_MODE
+     - RW
+     - 0
+     - [2p+1:2p] mode of port *p*: 0 normal, 1 loopback, 2 PRBS
+   * - 08
+     - PORT_TEST_TIME
+     - RW
+     - 100000
+     - [23:0] cycles a test mode lasts
+   * - 09
+     - LINK_RESET
+     - WO
+     - 0
+     - [3:0] start a soft link reset of 64 cycles on port *p*
+   * - 0A
+     - WEIGHT
+     - RW
+     - 01010101
+     - [8p+7:8p] round-robin weight of port *p* (subtree size, 0 counts as 1)
+   * - 0B
+     - HOP_LIMIT
+     - RW
+     - 1F
+     - [4:0] largest hop count a forwarded packet may have
+   * - 0C
+     - LOCK_CFG
+     - RW
+     - 04010008
+     - [7:0] errors, [23:8] window in characters, [31:24] commas to lock
+   * - 0D
+     - HORIZON
+     - RW
+     - 100
+     - [15:0] H in ticks
+   * - 0E
+     - LATENCY
+     - RW
+     - 400
+     - [13:0] L in ticks, at most 8,192
+   * - 0F
+     - PRE
+     - RW
+     - 40
+     - [12:0] ticks, at most 4,096
+   * - 10
+     - POST
+     - RW
+     - 40
+     - [15:0] ticks
+   * - 11
+     - HOLDOFF
+     - RW
+     - 4
+     - [7:0] cycles
+   * - 12
+     - SAMPLES
+     - RW
+     - 0
+     - [1:0] samples per hit minus 1
+   * - 13
+     - CONV_TIMEOUT
+     - RW
+     - 30
+     - [7:0] cycles
+   * - 14
+     - PERIOD
+     - RW
+     - 10000
+     - [31:0] periodic forced trigger interval
+   * - 15
+     - INJ_TIME
+     - RW
+     - 0
+     - [31:0] tile time of the injection
+   * - 16
+     - INJ_CODE
+     - RW
+     - 0
+     - [7:0] injected code
+   * - 17, 18
+     - INJ_MASK_LO, _HI
+     - RW
+     - 0
+     - channels 31:0 and 63:32 to inject
+   * - 19, 1A
+     - CH_ENABLE_LO, _HI
+     - RW
+     - FFFFFFFF
+     - channel enables, also ``fe_channel_enable``
+   * - 1B
+     - TEST_PULSE
+     - RW
+     - 0
+     - [7:0] ``fe_test_pulse_level``
+   * - 1C
+     - RUN_ROOM
+     - RW
+     - 10
+     - [10:0] free entries before a pending buffer run is written
+   * - 1D
+     - STATUS
+     - RO
+     - 0
+     - [3:0] locked ports, [5:4] epoch, [6] hold active, [7] failover seen
+   * - 1E
+     - TIME
+     - RO
+     - 0
+     - tile time in the cycle the command is executed
+   * - 1F
+     - SCRATCH
+     - RW
+     - 0
+     - free for software
+   * - 20-27
+     - TRIM
+     - RW
+     - 0
+     - [4k+3:4k] trim of channel 8 x (addr - 20) + k
+   * - 28
+     - CH_SELECT
+     - RW
+     - 0
+     - [5:0] channel read by 29 to 2C
+   * - 29
+     - CH_HITS
+     - RO
+     - 0
+     - hits written to the selected channel's FIFO
+   * - 2A
+     - CH_DROPS
+     - RO
+     - 0
+     - hits dropped by the selected channel
+   * - 2B
+     - CH_TIMEOUTS
+     - RO
+     - 0
+     - aborted conversions of the selected channel
+   * - 2C
+     - CH_LATE_DONE
+     - RO
+     - 0
+     - ignored ``adc_done`` pulses of the selected channel
+   * - 30
+     - BUF_DROPS
+     - RO
+     - 0
+     - hits dropped by the hit buffer
+   * - 31
+     - TRIG_ACCEPTED
+     - RO
+     - 0
+     - triggers accepted
+   * - 32
+     - TRIG_LATE
+     - RO
+     - 0
+     - triggers refused as late
+   * - 33
+     - TRIG_BUSY
+     - RO
+     - 0
+     - triggers refused as busy
+   * - 34
+     - TRIG_MISSED
+     - RO
+     - 0
+     - trigger IDs missed
+   * - 35
+     - SYNC_COUNT
+     - RO
+     - 0
+     - syncs applied
+   * - 36
+     - STALE
+     - RO
+     - 0
+     - records decided as stale
+   * - 37
+     - LAST_DELTA
+     - RO
+     - 0
+     - Δ of the last sync
+
+Per-port registers sit at ``40 + 16p + i``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 8 68
+
+   * - i
+     - name
+     - access
+     - meaning
+   * - 0
+     - CODE_ERR
+     - RO
+     - 8b10b code errors
+   * - 1
+     - DISP_ERR
+     - RO
+     - running disparity errors
+   * - 2
+     - CRC_ERR
+     - RO
+     - packets dropped for a bad CRC
+   * - 3
+     - FIELD_ERR
+     - RO
+     - field groups dropped
+   * - 4
+     - PRBS_ERR
+     - RO
+     - PRBS bit errors
+   * - 5
+     - PKT_IN
+     - RO
+     - good packets received
+   * - 6
+     - PKT_OUT
+     - RO
+     - packets sent
+   * - 7
+     - XOFF_TIME
+     - RO
+     - cycles in which a packet waited for the far end's XON
+   * - 8
+     - DELAY
+     - RO
+     - [15:0] probed delay, [16] asym, [17] valid (a reply was taken)
+   * - 9
+     - DRIFT
+     - RO
+     - [7:0] drift counter, signed
+   * - A
+     - FIFO_OVERFLOW
+     - RO
+     - packets dropped at a full queue
+   * - B
+     - HOP_KILL
+     - RO
+     - packets from this port dropped by the hop limit
+   * - C
+     - LOCK_LOSS
+     - RO
+     - losses of lock
+   * - D
+     - ABORT
+     - RO
+     - packets cut by a start-of-packet, an idle or a code error
+   * - E
+     - FIFO_LEVEL
+     - RO
+     - [3:0] data FIFO occupancy, [6:4] command queue occupancy
+   * - F
+     - KCHAR_OUT
+     - RO
+     - K-characters sent other than idle and start-of-packet
+
+Reset
+-----
+
+``rst_n`` resets the whole chip. It is synchronized inside. Every register
+takes its reset value, every FIFO and queue is emptied, every counter is
+cleared, the tile time and the residence counter restart at 0, and every
+port comes out of reset unlocked and sending idle. While ``rst_n`` is low the
+chip drives ``link_tx`` and ``adc_start`` low and takes nothing from any
+input.
+
+A soft link reset, started by ``LINK_RESET``, lasts 64 cycles and is then
+released by itself. It resets the port's receiver (lock, alignment, drift
+counter, partly received packet or group), transmitter (pending groups,
+current packet, which is cut), data FIFO and command queue. During it the
+port drives ``link_tx`` low, its receiver takes nothing, the router treats
+the port as unlocked and sends it nothing, and K-group requests to the port
+are dropped. The port comes out of it sending idle, and a character that
+arrives in the first cycle after it is sampled normally. The port's counters
+are kept. The write that starts a soft link reset of the port its command
+came in on is answered before the reset starts.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests that meet
+     - outcome
+   * - two commands for one register from two ports
+     - executed one after the other in the router's round-robin order;
+       which goes first is free
+   * - a counter read while it increments
+     - the read returns the value before the increment; the increment is
+       kept
+   * - a register write while the unit that uses it is busy
+     - the unit uses the new value from the next cycle
+   * - SYNC and TRIG due at one character boundary
+     - SYNC goes first, TRIG follows at the next boundary
+   * - a K-group and a packet character at one boundary
+     - the K-group goes first, the packet waits one group
+   * - a command packet and a K-group arriving together
+     - independent: the group goes to the timing unit, the packet to the
+       command queue
+   * - two channels with equal stamps
+     - both leave; order as in `Time-order merge`_
+   * - a hit and a time marker with equal stamps
+     - the marker leaves first
+   * - a route change write while a packet is on the line
+     - the packet finishes on the old port, the next one uses the new port
+   * - a TRIG and a SYNC arriving on two ports in the same cycle
+     - both are taken; the sync is applied first and the trigger time is
+       computed in the new time base
+   * - two copies of one SYNC or TRIG on two ports in the same cycle
+     - the lower-numbered port's copy is taken, the other is a duplicate
+   * - a PROBE arriving while a reply is pending
+     - the reply answers the newer probe
+   * - a trigger whose age is exactly L
+     - accepted
+   * - a reply and a hit ready for the upstream port together
+     - the reply goes first (replies and errors before data)
