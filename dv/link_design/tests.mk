@@ -1,0 +1,9 @@
+# Link layer smoke test: one transmitter and receiver joined by a delayed line
+
+BENCHES += link_design
+BENCH_link_design_F := dv/link_design/link_design.f
+BENCH_link_design_TOP := nbk_link_design_tb
+
+TESTS += link_design_smoke
+TEST_link_design_smoke_BENCH := link_design
+TEST_link_design_smoke_ARGS := +seed=1 +timeout=1500000

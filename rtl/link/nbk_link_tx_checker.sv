@@ -1,0 +1,88 @@
+// Assertions for nbk_link_tx, bound into every instance
+module nbk_link_tx_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        link_tx,
+    input logic [ 1:0] phase,
+    input logic        boundary,
+    input logic        test_mode,
+    input logic        s_pkt_valid,
+    input logic        s_pkt_ready,
+    input logic [63:0] s_pkt_data,
+    input logic [ 1:0] s_pkt_kind,
+    input logic [ 4:0] request_ready,
+    input logic        probe_commit_valid,
+    input logic        group_open,
+    input logic        packet_open,
+    input logic [ 2:0] loop_count,
+    input logic [ 1:0] port_mode
+);
+
+  localparam logic [1:0] KIND_LAST = 2'd2;
+  localparam logic [1:0] MODE_LOOPBACK = 2'd1;
+
+  // The first edge only starts the reset, so the level checks wait for it
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  // Serializer grid and reset level
+  assert property (@(posedge clk) disable iff (rst) $changed(link_tx) |-> phase == 2'd0)
+  else $error("nbk_link_tx: link_tx changed off the bit grid");
+
+  assert property (@(posedge clk) reset_seen && $past(rst) |-> !link_tx)
+  else $error("nbk_link_tx: link_tx high after a reset cycle");
+
+  // Packet input protocol
+  assert property (@(posedge clk) disable iff (rst)
+      s_pkt_valid && !s_pkt_ready |=> s_pkt_valid && $stable(
+      s_pkt_data
+  ) && $stable(
+      s_pkt_kind
+  ))
+  else $error("nbk_link_tx: packet changed or withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst) s_pkt_valid |-> s_pkt_kind <= KIND_LAST)
+  else $error("nbk_link_tx: packet kind %0d", s_pkt_kind);
+
+  // At most one group starts per boundary, and only at a boundary
+  assert property (@(posedge clk) disable iff (rst || test_mode) $onehot0(request_ready))
+  else $error("nbk_link_tx: two K-group requests taken at once");
+
+  assert property (@(posedge clk) disable iff (rst || test_mode) |request_ready |-> boundary)
+  else $error("nbk_link_tx: K-group request taken off a character boundary");
+
+  assert property (@(posedge clk) disable iff (rst) probe_commit_valid |-> $past(boundary))
+  else $error("nbk_link_tx: probe commit off a character boundary");
+
+  // Test modes never hold a packet or group
+  assert property (@(posedge clk) disable iff (rst) test_mode |-> !group_open && !packet_open)
+  else $error("nbk_link_tx: test mode inside a packet or group");
+
+  assert property (@(posedge clk) disable iff (rst) loop_count != 3'd0 |-> $past(
+      port_mode
+  ) == MODE_LOOPBACK)
+  else $error("nbk_link_tx: loopback buffer kept outside loopback mode");
+
+endmodule
+
+bind nbk_link_tx nbk_link_tx_checker u_link_tx_checker (
+    .clk(clk),
+    .rst(rst),
+    .link_tx(link_tx),
+    .phase(phase_reg),
+    .boundary(boundary),
+    .test_mode(test_mode),
+    .s_pkt_valid(s_pkt_valid),
+    .s_pkt_ready(s_pkt_ready),
+    .s_pkt_data(s_pkt_data),
+    .s_pkt_kind(s_pkt_kind),
+    .request_ready({s_sync_ready, s_trig_ready, s_reply_ready, s_probe_ready, s_probe_all_ready}),
+    .probe_commit_valid(probe_commit_valid),
+    .group_open(group_open_reg),
+    .packet_open(packet_open_reg),
+    .loop_count(loop_count),
+    .port_mode(port_mode)
+);
