@@ -1,0 +1,689 @@
+// Directed router test: bootstrap, routing, commands, flow control, WRR,
+// hold, failover and port reset
+module nbk_router_design_tb;
+
+  import nbk_tb_pkg::*;
+  `include "nbk_tb.svh"
+  `include "nbk_defs.vh"
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [1:0]  kind;
+  } packet_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [1:0]  kind;
+    logic        port_valid;
+    logic [1:0]  port;
+    logic        mark;
+  } local_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [1:0]  port;
+  } command_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT signals
+  logic [  3:0] rx_sop_valid = '0;
+  logic [  7:0] rx_sop_kind = '0;
+  logic [  3:0] rx_pkt_valid = '0;
+  logic [255:0] rx_pkt_data = '0;
+  logic [  7:0] rx_pkt_kind = '0;
+  logic [  3:0] rx_pkt_crc_ok = '0;
+  logic [  3:0] rx_pkt_abort = '0;
+  logic [  3:0] rx_locked = 4'hF;
+  logic [  3:0] port_rst = '0;
+  logic [  3:0] m_tx_valid;
+  logic [  3:0] m_tx_ready = 4'hF;
+  logic [255:0] m_tx_data;
+  logic [  7:0] m_tx_kind;
+  logic [  3:0] fc_xoff;
+  logic [  3:0] fc_resend;
+  logic         s_local_valid;
+  logic         s_local_ready;
+  logic [ 63:0] s_local_data;
+  logic [  1:0] s_local_kind;
+  logic         s_local_port_valid;
+  logic [  1:0] s_local_port;
+  logic         s_local_hold_mark;
+  logic         m_cmd_valid;
+  logic         m_cmd_ready = 1'b1;
+  logic [ 63:0] m_cmd_data;
+  logic [  1:0] m_cmd_port;
+  logic [  6:0] chip_id = NBK_CHIP_ID_DEFAULT;
+  logic [  3:0] failover_mask = '0;
+  logic         hold = 1'b0;
+  logic         route_write = 1'b0;
+  logic [  3:0] command_mask = '0;
+  logic [  3:0] cmd_enable = 4'hF;
+  logic [ 31:0] weight = NBK_RST_WEIGHT;
+  logic [  4:0] hop_limit = 5'd31;
+  logic [  1:0] upstream_port;
+  logic         upstream_valid;
+  logic         hold_active;
+  logic         upstream_change;
+  logic [  1:0] upstream_old;
+  logic [  1:0] upstream_new;
+  logic         failover_event;
+  logic [  3:0] crc_error_event;
+  logic [  3:0] fifo_overflow_event;
+  logic [  3:0] hop_kill_event;
+  logic [  3:0] pkt_in_event;
+  logic [ 15:0] fifo_level;
+  logic [ 11:0] cmdq_level;
+
+  nbk_router dut (
+      .clk                (clk),
+      .rst                (rst),
+      .rx_sop_valid       (rx_sop_valid),
+      .rx_sop_kind        (rx_sop_kind),
+      .rx_pkt_valid       (rx_pkt_valid),
+      .rx_pkt_data        (rx_pkt_data),
+      .rx_pkt_kind        (rx_pkt_kind),
+      .rx_pkt_crc_ok      (rx_pkt_crc_ok),
+      .rx_pkt_abort       (rx_pkt_abort),
+      .rx_locked          (rx_locked),
+      .port_rst           (port_rst),
+      .m_tx_valid         (m_tx_valid),
+      .m_tx_ready         (m_tx_ready),
+      .m_tx_data          (m_tx_data),
+      .m_tx_kind          (m_tx_kind),
+      .fc_xoff            (fc_xoff),
+      .fc_resend          (fc_resend),
+      .s_local_valid      (s_local_valid),
+      .s_local_ready      (s_local_ready),
+      .s_local_data       (s_local_data),
+      .s_local_kind       (s_local_kind),
+      .s_local_port_valid (s_local_port_valid),
+      .s_local_port       (s_local_port),
+      .s_local_hold_mark  (s_local_hold_mark),
+      .m_cmd_valid        (m_cmd_valid),
+      .m_cmd_ready        (m_cmd_ready),
+      .m_cmd_data         (m_cmd_data),
+      .m_cmd_port         (m_cmd_port),
+      .chip_id            (chip_id),
+      .failover_mask      (failover_mask),
+      .hold               (hold),
+      .route_write        (route_write),
+      .command_mask       (command_mask),
+      .cmd_enable         (cmd_enable),
+      .weight             (weight),
+      .hop_limit          (hop_limit),
+      .upstream_port      (upstream_port),
+      .upstream_valid     (upstream_valid),
+      .hold_active        (hold_active),
+      .upstream_change    (upstream_change),
+      .upstream_old       (upstream_old),
+      .upstream_new       (upstream_new),
+      .failover_event     (failover_event),
+      .crc_error_event    (crc_error_event),
+      .fifo_overflow_event(fifo_overflow_event),
+      .hop_kill_event     (hop_kill_event),
+      .pkt_in_event       (pkt_in_event),
+      .fifo_level         (fifo_level),
+      .cmdq_level         (cmdq_level)
+  );
+
+  nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) u_watchdog (.clk(clk));
+
+  // Reference CRC, one bit at a time
+  function automatic logic [7:0] crc_bits(input logic [127:0] bits, input int count);
+    logic [7:0] value = 8'h00;
+    logic       feedback;
+    for (int index = count - 1; index >= 0; index--) begin
+      feedback = value[7] ^ bits[index];
+      value    = {value[6:0], 1'b0};
+      if (feedback) value = value ^ 8'h07;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [63:0] make_packet(input logic [1:0] kind, input logic [4:0] hop,
+                                              input logic [6:0] chip, input logic [43:0] body);
+    logic [55:0] header = {hop, chip, body};
+    return {header, crc_bits({70'd0, kind, header}, 58)};
+  endfunction
+
+  function automatic logic [63:0] with_hop(input logic [1:0] kind, input logic [63:0] packet,
+                                           input logic [4:0] hop);
+    return make_packet(kind, hop, packet[58:52], packet[51:8]);
+  endfunction
+
+  function automatic logic [63:0] make_command(input logic [4:0] hop, input logic [6:0] chip,
+                                               input logic [7:0] address, input logic [31:0] value);
+    return make_packet(NBK_KIND_CTRL, hop, chip, {NBK_SUB_COMMAND, 1'b1, address, value});
+  endfunction
+
+  function automatic logic [63:0] make_hit(input logic [4:0] hop, input logic [6:0] chip,
+                                           input logic [15:0] tag);
+    return make_packet(NBK_KIND_HIT, hop, chip, {6'd5, 8'd0, tag, 14'd0});
+  endfunction
+
+  // Transmitter models
+  packet_t tx_seen[4][$];
+  always @(posedge clk) begin
+    for (int port = 0; port < 4; port++) begin
+      if (!rst && m_tx_valid[port] && m_tx_ready[port]) begin
+        tx_seen[port].push_back({m_tx_data[port*64+:64], m_tx_kind[port*2+:2]});
+      end
+    end
+  end
+
+  // Configuration model
+  command_t command_seen[$];
+  always @(posedge clk) begin
+    if (!rst && m_cmd_valid && m_cmd_ready) command_seen.push_back({m_cmd_data, m_cmd_port});
+  end
+
+  // Event counters
+  int crc_errors[4];
+  int overflows [4];
+  int hop_kills [4];
+  int resends   [4];
+  int changes;
+  int failovers;
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int port = 0; port < 4; port++) begin
+        crc_errors[port] += crc_error_event[port];
+        overflows[port] += fifo_overflow_event[port];
+        hop_kills[port] += hop_kill_event[port];
+        resends[port] += fc_resend[port];
+      end
+      changes += upstream_change;
+      failovers += failover_event;
+    end
+  end
+
+  // Local source, behaving like the packet builder: it offers a packet only
+  // while ready is high, replies first, and holds data back while a reply
+  // is due
+  local_t local_replies    [$];
+  local_t local_data       [$];
+  logic   local_from_reply;
+  bit     reply_due = 0;
+
+  always @(posedge clk) begin
+    if (!rst && s_local_valid && s_local_ready) begin
+      if (local_from_reply) void'(local_replies.pop_front());
+      else void'(local_data.pop_front());
+    end
+  end
+
+  initial begin
+    s_local_valid      = 1'b0;
+    s_local_data       = '0;
+    s_local_kind       = '0;
+    s_local_port_valid = 1'b0;
+    s_local_port       = '0;
+    s_local_hold_mark  = 1'b0;
+    local_from_reply   = 1'b0;
+    forever begin
+      @(posedge clk);
+      #1;
+      s_local_valid = 1'b0;
+      if (s_local_ready && local_replies.size() != 0) begin
+        {s_local_data, s_local_kind, s_local_port_valid, s_local_port, s_local_hold_mark} =
+            local_replies[0];
+        local_from_reply = 1'b1;
+        s_local_valid = 1'b1;
+      end else if (s_local_ready && !reply_due && local_data.size() != 0) begin
+        {s_local_data, s_local_kind, s_local_port_valid, s_local_port, s_local_hold_mark} =
+            local_data[0];
+        local_from_reply = 1'b0;
+        s_local_valid = 1'b1;
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic cycles(input int count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic rx_sop(input int port);
+    rx_sop_valid[port] = 1'b1;
+    cycles(1);
+    rx_sop_valid[port] = 1'b0;
+  endtask
+
+  task automatic rx_end(input int port, input logic [63:0] data, input logic [1:0] kind,
+                        input bit crc_ok);
+    rx_pkt_valid[port]       = 1'b1;
+    rx_pkt_data[port*64+:64] = data;
+    rx_pkt_kind[port*2+:2]   = kind;
+    rx_pkt_crc_ok[port]      = crc_ok;
+    cycles(1);
+    rx_pkt_valid[port] = 1'b0;
+  endtask
+
+  task automatic rx_packet(input int port, input logic [63:0] data, input logic [1:0] kind,
+                           input bit crc_ok = 1);
+    rx_sop(port);
+    cycles(3);
+    rx_end(port, data, kind, crc_ok);
+    cycles(1);
+  endtask
+
+  task automatic write_route(input logic [3:0] mask, input logic hold_value);
+    failover_mask = mask;
+    hold          = hold_value;
+    route_write   = 1'b1;
+    cycles(1);
+    route_write = 1'b0;
+  endtask
+
+  task automatic expect_tx(input int port, input logic [63:0] data, input logic [1:0] kind,
+                           input string what, input int limit = 200);
+    int waited = 0;
+    while (tx_seen[port].size() == 0 && waited < limit) begin
+      cycles(1);
+      waited++;
+    end
+    if (tx_seen[port].size() == 0) begin
+      `NBK_ERROR($sformatf("%s: nothing sent on port %0d", what, port));
+    end else begin
+      packet_t seen = tx_seen[port].pop_front();
+      `NBK_CHECK_EQ(seen.data, data, $sformatf("%s: data on port %0d", what, port));
+      `NBK_CHECK_EQ(seen.kind, kind, $sformatf("%s: kind on port %0d", what, port));
+    end
+  endtask
+
+  task automatic expect_command(input logic [63:0] data, input logic [1:0] port, input string what);
+    int waited = 0;
+    while (command_seen.size() == 0 && waited < 100) begin
+      cycles(1);
+      waited++;
+    end
+    if (command_seen.size() == 0) begin
+      `NBK_ERROR($sformatf("%s: no command reached configuration", what));
+    end else begin
+      command_t seen = command_seen.pop_front();
+      `NBK_CHECK_EQ(seen.data, data, $sformatf("%s: command data", what));
+      `NBK_CHECK_EQ(seen.port, port, $sformatf("%s: command port", what));
+    end
+  endtask
+
+  task automatic expect_quiet(input string what);
+    for (int port = 0; port < 4; port++) begin
+      `NBK_CHECK_EQ(tx_seen[port].size(), 0, $sformatf("%s: extra packets on port %0d", what, port
+                    ));
+      tx_seen[port].delete();
+    end
+    `NBK_CHECK_EQ(command_seen.size(), 0, $sformatf("%s: extra commands", what));
+    command_seen.delete();
+  endtask
+
+  function automatic local_t local_packet(input logic [63:0] data, input logic [1:0] kind,
+                                          input logic port_valid = 0, input logic [1:0] port = 0,
+                                          input logic mark = 0);
+    return {data, kind, port_valid, port, mark};
+  endfunction
+
+  function automatic logic [63:0] make_reply(input logic [7:0] address, input logic [31:0] value);
+    return make_packet(NBK_KIND_CTRL, 5'd0, chip_id, {NBK_SUB_REPLY, address, value, 1'b0});
+  endfunction
+
+  // Reference check of the CRC function: CRC-8 of "123456789" is F4
+  task automatic check_reference_crc();
+    `NBK_CHECK_EQ(crc_bits({56'd0, 72'h313233343536373839}, 72), 8'hF4, "reference CRC");
+  endtask
+
+  // Phases
+  task automatic phase_bootstrap();
+    logic [63:0] command = make_command(5'd0, NBK_CHIP_ID_DEFAULT, NBK_REG_CHIP_ID, 32'd5);
+    logic [63:0] reply = make_reply(NBK_REG_CHIP_ID, 32'd5);
+    logic [63:0] hit = make_hit(5'd0, 7'd9, 16'h1111);
+    rx_packet(2, command, NBK_KIND_CTRL);
+    expect_command(command, 2'd2, "default ID command");
+    local_replies.push_back(local_packet(reply, NBK_KIND_CTRL, 1'b1, 2'd2));
+    expect_tx(2, reply, NBK_KIND_CTRL, "bootstrap reply");
+    local_data.push_back(local_packet(make_hit(5'd0, 7'd126, 16'h2222), NBK_KIND_HIT));
+    rx_packet(1, hit, NBK_KIND_HIT);
+    cycles(20);
+    `NBK_CHECK_EQ(local_data.size(), 0, "unrouted local packet taken");
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "data FIFO level before routing");
+    `NBK_CHECK_EQ(upstream_valid, 1'b0, "no upstream yet");
+    expect_quiet("bootstrap");
+
+    chip_id = 7'd5;
+    write_route(4'b0101, 1'b0);
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_valid, 1'b1, "upstream selected");
+    `NBK_CHECK_EQ(upstream_port, 2'd0, "upstream port");
+    expect_tx(0, with_hop(NBK_KIND_HIT, hit, 5'd1), NBK_KIND_HIT, "queued packet after routing");
+    `NBK_CHECK_EQ(changes, 0, "first selection is not a change");
+    expect_quiet("routing");
+  endtask
+
+  task automatic phase_forwarding();
+    logic [63:0] packet;
+    hop_limit = 5'd3;
+    for (int port = 1; port < 4; port++) begin
+      packet = make_hit(5'(port - 1), 7'(20 + port), 16'(port));
+      rx_packet(port, packet, NBK_KIND_HIT);
+      expect_tx(0, with_hop(NBK_KIND_HIT, packet, 5'(port)), NBK_KIND_HIT, "forwarded hit");
+    end
+    packet = make_packet(NBK_KIND_TAG, 5'd2, 7'd30, 44'h12345678901);
+    rx_packet(3, packet, NBK_KIND_TAG);
+    expect_tx(0, with_hop(NBK_KIND_TAG, packet, 5'd3), NBK_KIND_TAG, "forwarded tagged hit");
+
+    rx_packet(2, make_hit(5'd3, 7'd31, 16'h3333), NBK_KIND_HIT);
+    cycles(5);
+    `NBK_CHECK_EQ(hop_kills[2], 1, "hop limit kill");
+    rx_packet(1, make_hit(5'd0, 7'd32, 16'h4444), NBK_KIND_HIT, 0);
+    cycles(5);
+    `NBK_CHECK_EQ(crc_errors[1], 1, "CRC error counted");
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd0, "CRC error releases the slot");
+    hop_limit = 5'd31;
+    expect_quiet("forwarding");
+  endtask
+
+  task automatic phase_commands();
+    logic [63:0] own = make_command(5'd0, 7'd5, NBK_REG_SCRATCH, 32'hA5A5);
+    logic [63:0] other = make_command(5'd1, 7'd9, NBK_REG_SCRATCH, 32'h5A5A);
+    logic [63:0] broadcast = make_command(5'd0, NBK_CHIP_ID_BROADCAST, NBK_REG_MODE, 32'd1);
+    logic [63:0] old = make_command(5'd3, 7'd9, NBK_REG_SCRATCH, 32'h1);
+    logic [63:0] copy;
+    command_mask = 4'b1011;
+    cmd_enable   = 4'b0001;
+
+    rx_packet(0, own, NBK_KIND_CTRL);
+    expect_command(own, 2'd0, "own command");
+
+    rx_packet(0, other, NBK_KIND_CTRL);
+    copy = with_hop(NBK_KIND_CTRL, other, 5'd2);
+    expect_tx(1, copy, NBK_KIND_CTRL, "flooded command");
+    expect_tx(3, copy, NBK_KIND_CTRL, "flooded command");
+
+    rx_packet(0, broadcast, NBK_KIND_CTRL);
+    expect_command(broadcast, 2'd0, "broadcast executed");
+    copy = with_hop(NBK_KIND_CTRL, broadcast, 5'd1);
+    expect_tx(1, copy, NBK_KIND_CTRL, "broadcast flooded");
+    expect_tx(3, copy, NBK_KIND_CTRL, "broadcast flooded");
+
+    rx_packet(2, own, NBK_KIND_CTRL);
+    cycles(10);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd0, "command on a disabled port dropped");
+
+    hop_limit = 5'd3;
+    rx_packet(0, old, NBK_KIND_CTRL);
+    cycles(10);
+    `NBK_CHECK_EQ(hop_kills[0], 1, "command killed by the hop limit");
+    hop_limit   = 5'd31;
+
+    // A command stays queued until configuration takes it
+    m_cmd_ready = 1'b0;
+    rx_packet(0, own, NBK_KIND_CTRL);
+    cycles(10);
+    `NBK_CHECK_EQ(cmdq_level[0+:3], 3'd1, "command waits in its queue");
+    m_cmd_ready = 1'b1;
+    expect_command(own, 2'd0, "command after a stall");
+    cycles(3);
+    `NBK_CHECK_EQ(cmdq_level[0+:3], 3'd0, "command queue empty");
+    expect_quiet("commands");
+  endtask
+
+  task automatic phase_flow_control();
+    int level;
+    m_tx_ready[0] = 1'b0;
+    // The first packet moves on to the output register, the others stay
+    for (int index = 0; index < 8; index++) begin
+      rx_sop(2);
+      cycles(1);
+      level = (index == 0) ? 1 : index;
+      `NBK_CHECK_EQ(fifo_level[8+:4], 4'(level), $sformatf("level after SOP %0d", index + 1));
+      `NBK_CHECK_EQ(fc_xoff[2], (level >= 6), $sformatf("XOFF after SOP %0d", index + 1));
+      `NBK_CHECK_EQ(resends[2], (index >= 7) ? index - 6 : 0, "resend per SOP while XOFF");
+      rx_end(2, make_hit(5'd0, 7'd40, 16'(index)), NBK_KIND_HIT, 1'b1);
+      cycles(1);
+    end
+    rx_packet(2, make_hit(5'd0, 7'd40, 16'd98), NBK_KIND_HIT);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "FIFO full");
+    `NBK_CHECK_EQ(overflows[2], 0, "no overflow yet");
+    rx_packet(2, make_hit(5'd0, 7'd40, 16'd99), NBK_KIND_HIT);
+    cycles(2);
+    `NBK_CHECK_EQ(overflows[2], 1, "overflow at a full FIFO");
+    // Drain one packet at a time, XON again at 4
+    for (int index = 0; index < 9; index++) begin
+      m_tx_ready[0] = 1'b1;
+      cycles(1);
+      m_tx_ready[0] = 1'b0;
+      cycles(2);
+      `NBK_CHECK_EQ(fifo_level[8+:4], 4'(index == 8 ? 0 : 7 - index), "level while draining");
+      `NBK_CHECK_EQ(fc_xoff[2], (fifo_level[8+:4] > 4'd4), $sformatf(
+                    "receive state at level %0d", fifo_level[8+:4]));
+    end
+    `NBK_CHECK_EQ(tx_seen[0].size(), 9, "drained packets");
+    for (int index = 0; index < 9; index++) begin
+      logic [63:0] expected = make_hit(5'd0, 7'd40, 16'(index == 8 ? 98 : index));
+      `NBK_CHECK_EQ(tx_seen[0][index].data, with_hop(NBK_KIND_HIT, expected, 5'd1), "drain order");
+    end
+    tx_seen[0].delete();
+    rx_sop(3);
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[12+:4], 4'd1, "SOP reserves");
+    rx_pkt_abort[3] = 1'b1;
+    cycles(1);
+    rx_pkt_abort[3] = 1'b0;
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[12+:4], 4'd0, "abort releases");
+    // Commands on the upstream port go to the command queue
+    cmd_enable  = 4'b0001;
+    m_cmd_ready = 1'b0;
+    for (int index = 0; index < 2; index++) begin
+      rx_packet(0, make_command(5'd0, 7'd5, NBK_REG_SCRATCH, 32'(index)), NBK_KIND_CTRL);
+    end
+    cycles(1);
+    `NBK_CHECK_EQ(cmdq_level[0+:3], 3'd2, "two commands queued");
+    `NBK_CHECK_EQ(fc_xoff[0], 1'b1, "XOFF at two commands");
+    m_cmd_ready = 1'b1;
+    cycles(20);
+    `NBK_CHECK_EQ(fc_xoff[0], 1'b0, "XON after the commands");
+    command_seen.delete();
+    m_tx_ready[0] = 1'b1;
+    cycles(10);
+    tx_seen[0].delete();
+    expect_quiet("flow control");
+  endtask
+
+  // Weighted round-robin with every input backlogged, against a model
+  task automatic phase_wrr();
+    int          remaining[5];
+    int          current;
+    int          credit;
+    int          expected;
+    int          source;
+    int          step;
+    logic [63:0] packet;
+    weight        = {8'd2, 8'd0, 8'd3, 8'd1};
+    m_tx_ready[0] = 1'b0;
+    remaining     = '{4, 0, 5, 6, 6};
+    // Port 1 first: its packet goes straight to the output register
+    rx_packet(1, make_hit(5'd0, 7'd1, 16'h0100), NBK_KIND_HIT);
+    for (int index = 1; index < 7; index++) begin
+      for (int port = 1; port < 4; port++) begin
+        if (port != 1 || index < 6) begin
+          rx_packet(port, make_hit(5'd0, 7'(port), 16'(port * 256 + index)), NBK_KIND_HIT);
+        end
+      end
+    end
+    for (int index = 0; index < 4; index++) begin
+      local_data.push_back(local_packet(make_hit(5'd0, 7'd5, 16'(index)), NBK_KIND_HIT));
+    end
+    cycles(10);
+    // Model state after the first pick of port 1 (weight 3)
+    current = 2;
+    credit  = 2;
+    for (step = 0; step < 22; step++) begin
+      m_tx_ready[0] = 1'b1;
+      cycles(1);
+      m_tx_ready[0] = 1'b0;
+      cycles(4);
+      if (tx_seen[0].size() != 1) begin
+        `NBK_ERROR($sformatf("WRR step %0d: %0d packets", step, tx_seen[0].size()));
+        break;
+      end
+      packet = tx_seen[0].pop_front().data;
+      source = (packet[58:52] == 7'd5) ? 0 : int'(packet[58:52]) + 1;
+      if (step == 0) begin
+        expected = 2;
+      end else begin
+        if (remaining[current] != 0 && credit != 0) begin
+          credit--;
+        end else begin
+          for (int offset = 1; offset <= 5; offset++) begin
+            if (remaining[(current+offset)%5] != 0) begin
+              current = (current + offset) % 5;
+              break;
+            end
+          end
+          credit = (current == 0) ? 0 : int'(weight[(current-1)*8+:8]);
+          if (credit != 0) credit--;
+        end
+        expected = current;
+        remaining[current]--;
+      end
+      `NBK_CHECK_EQ(source, expected, $sformatf("WRR step %0d source", step));
+    end
+    m_tx_ready[0] = 1'b1;
+    cycles(20);
+    `NBK_CHECK_EQ(tx_seen[0].size(), 0, "WRR drained");
+    weight = NBK_RST_WEIGHT;
+    expect_quiet("wrr");
+  endtask
+
+  task automatic phase_hold();
+    logic [63:0] mark = make_reply(NBK_REG_ROUTE, 32'h101);
+    logic [63:0] release_reply = make_reply(NBK_REG_ROUTE, 32'h001);
+    logic [63:0] earlier = make_hit(5'd0, 7'd5, 16'hB0);
+    logic [63:0] waiting = make_hit(5'd0, 7'd5, 16'hB1);
+    logic [63:0] downstream = make_hit(5'd0, 7'd44, 16'hB2);
+    cmd_enable = 4'b0001;
+    write_route(4'b0001, 1'b1);
+    local_data.push_back(local_packet(earlier, NBK_KIND_HIT));
+    cycles(2);
+    local_replies.push_back(local_packet(mark, NBK_KIND_CTRL, 1'b0, 2'd0, 1'b1));
+    expect_tx(0, earlier, NBK_KIND_HIT, "packet before the hold mark");
+    expect_tx(0, mark, NBK_KIND_CTRL, "hold mark");
+    cycles(2);
+    `NBK_CHECK_EQ(hold_active, 1'b1, "hold active after the mark");
+    rx_packet(1, downstream, NBK_KIND_HIT);
+    local_data.push_back(local_packet(waiting, NBK_KIND_HIT));
+    cycles(50);
+    `NBK_CHECK_EQ(tx_seen[0].size(), 0, "nothing upstream while held");
+    // Release: the reply reaches the local input a few cycles after the
+    // write, and data already waiting there must not pass it
+    write_route(4'b0001, 1'b0);
+    cycles(3);
+    local_replies.push_back(local_packet(release_reply, NBK_KIND_CTRL));
+    expect_tx(0, release_reply, NBK_KIND_CTRL, "release reply first");
+    `NBK_CHECK_EQ(hold_active, 1'b0, "hold released");
+    cycles(10);
+    `NBK_CHECK_EQ(tx_seen[0].size(), 2, "held packets after the reply");
+    if (tx_seen[0].size() == 2) begin
+      `NBK_CHECK((tx_seen[0][0].data == waiting && tx_seen[0][1].data == with_hop(
+                 NBK_KIND_HIT, downstream, 5'd1
+                 )) || (tx_seen[0][1].data == waiting && tx_seen[0][0].data == with_hop(
+                 NBK_KIND_HIT, downstream, 5'd1)), "held packets after the reply");
+      tx_seen[0].delete();
+    end
+    expect_quiet("hold");
+  endtask
+
+  task automatic phase_route_change();
+    logic [63:0] packet = make_hit(5'd0, 7'd50, 16'hC0);
+    int          earlier = changes;
+    write_route(4'b0100, 1'b0);
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_port, 2'd2, "route change port");
+    `NBK_CHECK_EQ(changes, earlier + 1, "route change pulse");
+    `NBK_CHECK_EQ({upstream_old, upstream_new}, {2'd0, 2'd2}, "route change ports");
+    rx_packet(1, packet, NBK_KIND_HIT);
+    expect_tx(2, with_hop(NBK_KIND_HIT, packet, 5'd1), NBK_KIND_HIT, "data on the new port");
+    // Upstream traffic only comes from the upstream port's neighbours
+    rx_packet(2, packet, NBK_KIND_HIT);
+    cycles(10);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd0, "data from the upstream port dropped");
+    expect_quiet("route change");
+  endtask
+
+  task automatic phase_failover();
+    logic [63:0] flush;
+    logic [63:0] report;
+    logic [63:0] held = make_hit(5'd0, 7'd51, 16'hD0);
+    logic [63:0] release_reply = make_reply(NBK_REG_ROUTE, 32'h00C);
+    write_route(4'b1100, 1'b0);
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_port, 2'd2, "failover start port");
+    rx_locked[2] = 1'b0;
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_port, 2'd3, "failover port");
+    `NBK_CHECK_EQ(failovers, 1, "failover event");
+    `NBK_CHECK_EQ(hold_active, 1'b1, "failover enters hold");
+    flush = make_packet(NBK_KIND_CTRL, 5'd0, 7'd5, {NBK_SUB_FLUSH, 2'd2, 2'd3, 37'd0});
+    report = make_packet(NBK_KIND_CTRL, 5'd0, 7'd5,
+                         {NBK_SUB_ERROR, NBK_ERR_FAILOVER, 6'd3, 16'd1, 15'd0});
+    expect_tx(2, flush, NBK_KIND_CTRL, "flush marker on the old port");
+    expect_tx(3, report, NBK_KIND_CTRL, "FAILOVER report on the new port");
+    rx_packet(1, held, NBK_KIND_HIT);
+    cycles(30);
+    `NBK_CHECK_EQ(tx_seen[3].size(), 0, "held after failover");
+    reply_due = 1;
+    write_route(4'b1100, 1'b0);
+    cycles(1);
+    local_replies.push_back(local_packet(release_reply, NBK_KIND_CTRL));
+    reply_due = 0;
+    expect_tx(3, release_reply, NBK_KIND_CTRL, "release reply after failover");
+    expect_tx(3, with_hop(NBK_KIND_HIT, held, 5'd1), NBK_KIND_HIT, "held data after release");
+    rx_locked[2] = 1'b1;
+    expect_quiet("failover");
+  endtask
+
+  task automatic phase_port_reset();
+    m_tx_ready[3] = 1'b0;
+    rx_packet(1, make_hit(5'd0, 7'd60, 16'hE0), NBK_KIND_HIT);
+    rx_packet(1, make_hit(5'd0, 7'd60, 16'hE1), NBK_KIND_HIT);
+    rx_packet(1, make_hit(5'd0, 7'd60, 16'hE2), NBK_KIND_HIT);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd2, "two queued behind the output register");
+    port_rst[1] = 1'b1;
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd0, "port reset clears the FIFO");
+    port_rst[1]   = 1'b0;
+    m_tx_ready[3] = 1'b1;
+    expect_tx(3, with_hop(NBK_KIND_HIT, make_hit(5'd0, 7'd60, 16'hE0), 5'd1), NBK_KIND_HIT,
+              "packet taken before the reset");
+    // A reset of the upstream port moves the route
+    port_rst[3] = 1'b1;
+    cycles(3);
+    `NBK_CHECK_EQ(m_tx_valid[3], 1'b0, "nothing sent to a port in reset");
+    `NBK_CHECK_EQ(upstream_port, 2'd2, "reset upstream port counts as unlocked");
+    port_rst[3] = 1'b0;
+    cycles(40);
+    for (int port = 0; port < 4; port++) tx_seen[port].delete();
+  endtask
+
+  initial begin
+    check_reference_crc();
+    cycles(5);
+    rst = 1'b0;
+    cycles(5);
+    phase_bootstrap();
+    phase_forwarding();
+    phase_commands();
+    phase_flow_control();
+    phase_wrr();
+    phase_hold();
+    phase_route_change();
+    phase_failover();
+    phase_port_reset();
+    `NBK_FINISH;
+  end
+
+endmodule

@@ -1,0 +1,17 @@
+# Router and packet builder directed tests
+
+BENCHES += router_design
+BENCH_router_design_F := dv/router_design/router_design_tb.f
+BENCH_router_design_TOP := nbk_router_design_tb
+
+TESTS += router_design_smoke
+TEST_router_design_smoke_BENCH := router_design
+TEST_router_design_smoke_ARGS := +seed=1 +timeout=400000
+
+BENCHES += builder_design
+BENCH_builder_design_F := dv/router_design/builder_design_tb.f
+BENCH_builder_design_TOP := nbk_builder_design_tb
+
+TESTS += builder_design_smoke
+TEST_builder_design_smoke_BENCH := builder_design
+TEST_builder_design_smoke_ARGS := +seed=1 +timeout=200000

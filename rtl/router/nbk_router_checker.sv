@@ -1,0 +1,142 @@
+// Assertions for nbk_router and its port queues
+module nbk_router_checker (
+    input logic         clk,
+    input logic         rst,
+    input logic [  3:0] port_rst,
+    input logic [  3:0] m_tx_valid,
+    input logic [  3:0] m_tx_ready,
+    input logic [255:0] m_tx_data,
+    input logic [  7:0] m_tx_kind,
+    input logic [  3:0] fc_xoff,
+    input logic         s_local_valid,
+    input logic         s_local_ready,
+    input logic         m_cmd_valid,
+    input logic         m_cmd_ready,
+    input logic [ 63:0] m_cmd_data,
+    input logic [  1:0] m_cmd_port,
+    input logic [  1:0] upstream_port,
+    input logic         upstream_valid,
+    input logic         upstream_change,
+    input logic [ 15:0] fifo_level,
+    input logic [ 11:0] cmdq_level,
+    input logic [  4:0] grant,
+    input logic         hold_now,
+    input logic         load_upstream,
+    input logic [  3:0] load_forward,
+    input logic [ 63:0] forward_packet
+);
+
+  `include "nbk_defs.vh"
+
+  function automatic logic crc_good(input logic [1:0] kind, input logic [63:0] packet);
+    logic [57:0] bits = {kind, packet[63:8]};
+    logic [ 7:0] value = NBK_CRC_INIT;
+    logic        feedback;
+    for (int index = 57; index >= 0; index--) begin
+      feedback = value[7] ^ bits[index];
+      value    = {value[6:0], 1'b0} ^ (feedback ? NBK_CRC_POLY : 8'h00);
+    end
+    return value == packet[7:0];
+  endfunction
+
+  for (genvar p = 0; p < NBK_NUM_PORTS; p++) begin : g_port
+    int data_level;
+    int command_level;
+    assign data_level    = int'(fifo_level[p*4+:4]);
+    assign command_level = int'(cmdq_level[p*3+:3]);
+
+    // Transmit handshake
+    assert property (@(posedge clk) disable iff (rst)
+        m_tx_valid[p] && !m_tx_ready[p] |=> port_rst[p] ||
+        (m_tx_valid[p] && $stable(
+        m_tx_data[p*64+:64]
+    ) && $stable(
+        m_tx_kind[p*2+:2]
+    )))
+    else $error("nbk_router: port %0d output changed while stalled", p);
+
+    assert property (@(posedge clk) disable iff (rst) port_rst[p] |-> !m_tx_valid[p])
+    else $error("nbk_router: packet offered to port %0d in reset", p);
+
+    // Occupancy and receive state
+    assert property (@(posedge clk) disable iff (rst)
+        data_level <= NBK_DATA_FIFO_PACKETS && command_level <= NBK_CMD_QUEUE_PACKETS)
+    else $error("nbk_router: port %0d level above its queue size", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        data_level >= NBK_XOFF_LEVEL || command_level >= NBK_CMD_XOFF_LEVEL
+        |-> fc_xoff[p])
+    else $error("nbk_router: port %0d XON at level %0d/%0d", p, data_level, command_level);
+
+    assert property (@(posedge clk) disable iff (rst)
+        data_level <= NBK_XON_LEVEL && command_level <= NBK_CMD_XON_LEVEL |-> !fc_xoff[p])
+    else $error("nbk_router: port %0d XOFF at level %0d/%0d", p, data_level, command_level);
+
+    assert property (@(posedge clk) disable iff (rst) port_rst[p] |=> fifo_level[p*4+:4] == 0)
+    else $error("nbk_router: port %0d queue kept through a reset", p);
+
+    // Forwarded commands carry a good CRC
+    assert property (@(posedge clk) disable iff (rst) load_forward[p] |-> crc_good(
+        NBK_KIND_CTRL, forward_packet
+    ))
+    else $error("nbk_router: forwarded command with a bad CRC");
+  end
+
+  // Commands to configuration
+  assert property (@(posedge clk) disable iff (rst)
+      m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
+      m_cmd_data
+  ) && $stable(
+      m_cmd_port
+  ))
+  else $error("nbk_router: command changed while stalled");
+
+  // Local slot takes one packet at a time
+  assert property (@(posedge clk) disable iff (rst) s_local_valid && s_local_ready |=> !s_local_ready)
+  else $error("nbk_router: local slot accepted twice");
+
+  // Route
+  assert property (@(posedge clk) disable iff (rst) upstream_valid |=> upstream_valid)
+  else $error("nbk_router: upstream port lost");
+
+  assert property (@(posedge clk) disable iff (rst) $past(
+      upstream_valid
+  ) && upstream_port != $past(
+      upstream_port
+  ) |-> upstream_change)
+  else $error("nbk_router: upstream port moved without a change pulse");
+
+  assert property (@(posedge clk) disable iff (rst) hold_now |-> !load_upstream)
+  else $error("nbk_router: upstream packet sent during hold");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(grant))
+  else $error("nbk_router: arbiter grant not one-hot");
+
+endmodule
+
+bind nbk_router nbk_router_checker u_router_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .port_rst       (port_rst),
+    .m_tx_valid     (m_tx_valid),
+    .m_tx_ready     (m_tx_ready),
+    .m_tx_data      (m_tx_data),
+    .m_tx_kind      (m_tx_kind),
+    .fc_xoff        (fc_xoff),
+    .s_local_valid  (s_local_valid),
+    .s_local_ready  (s_local_ready),
+    .m_cmd_valid    (m_cmd_valid),
+    .m_cmd_ready    (m_cmd_ready),
+    .m_cmd_data     (m_cmd_data),
+    .m_cmd_port     (m_cmd_port),
+    .upstream_port  (upstream_port),
+    .upstream_valid (upstream_valid),
+    .upstream_change(upstream_change),
+    .fifo_level     (fifo_level),
+    .cmdq_level     (cmdq_level),
+    .grant          (grant),
+    .hold_now       (hold_now),
+    .load_upstream  (load_upstream),
+    .load_forward   (load_forward),
+    .forward_packet (forward_packet)
+);
