@@ -1,0 +1,11 @@
+BENCHES += timing_design
+BENCH_timing_design_F := dv/timing_design/timing_design.f
+BENCH_timing_design_TOP := nbk_timing_design_tb
+
+TESTS += timing_design_smoke
+TEST_timing_design_smoke_BENCH := timing_design
+TEST_timing_design_smoke_ARGS := +seed=1 +test=basic +timeout=200000
+
+TESTS += timing_design_marker
+TEST_timing_design_marker_BENCH := timing_design
+TEST_timing_design_marker_ARGS := +seed=2 +test=marker +timeout=17000000
