@@ -1,0 +1,8 @@
+-f rtl/common.f
+-f rtl/hitpath_back.f
+-f dv/common/checkers.f
+rtl/hitpath/nbk_matcher_checker.sv
++incdir+dv/common
+dv/common/nbk_tb_pkg.sv
+dv/common/nbk_tb_watchdog.sv
+dv/matcher_design/nbk_matcher_design_tb.sv

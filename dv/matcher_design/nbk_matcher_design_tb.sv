@@ -1,0 +1,434 @@
+// Directed test of nbk_matcher against a small model of the window rules
+module nbk_matcher_design_tb;
+
+  `include "nbk_tb.svh"
+  `include "nbk_defs.vh"
+
+  localparam int HORIZON = 256;
+  localparam int LATENCY = 1024;
+  localparam int PRE = 64;
+  localparam int POST = 64;
+  localparam int RETIRE_TICKS = POST + LATENCY + PRE + NBK_G_CYCLES;
+  localparam int RETIRE_MARGIN = 64;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) u_watchdog (.clk(clk));
+
+  logic [1:0]           readout = NBK_READOUT_TRIGGERED;
+  logic [31:0]          now = '0;
+  logic                 s_trig_valid = 1'b0;
+  logic [6:0]           s_trig_id = '0;
+  logic [31:0]          s_trig_time = '0;
+  logic [15:0]          s_trig_age = '0;
+  logic                 s_rec_valid;
+  logic                 s_rec_ready;
+  logic [63:0]          s_rec_data;
+  logic                 oldest_valid;
+  logic [31:0]          oldest_stamp;
+  logic                 m_evt_valid;
+  logic                 m_evt_ready = 1'b1;
+  logic [1:0]           m_evt_kind;
+  logic [43:0]          m_evt_body;
+  logic                 trig_accepted_event;
+  logic                 trig_late_event;
+  logic                 trig_busy_event;
+  logic                 trig_missed_event;
+  logic                 stale_event;
+
+  nbk_matcher u_dut (
+      .clk                (clk),
+      .rst                (rst),
+      .readout            (readout),
+      .latency            (14'(LATENCY)),
+      .pre                (13'(PRE)),
+      .post               (16'(POST)),
+      .now                (now),
+      .epoch              (2'd0),
+      .s_trig_valid       (s_trig_valid),
+      .s_trig_id          (s_trig_id),
+      .s_trig_time        (s_trig_time),
+      .s_trig_age         (s_trig_age),
+      .sync_load          (1'b0),
+      .sync_delta         (32'd0),
+      .s_rec_valid        (s_rec_valid),
+      .s_rec_ready        (s_rec_ready),
+      .s_rec_data         (s_rec_data),
+      .oldest_valid       (oldest_valid),
+      .oldest_stamp       (oldest_stamp),
+      .oldest_epoch       (2'd0),
+      .low_water          (now - 32'(HORIZON)),
+      .low_water_epoch    (2'd0),
+      .m_evt_valid        (m_evt_valid),
+      .m_evt_ready        (m_evt_ready),
+      .m_evt_kind         (m_evt_kind),
+      .m_evt_body         (m_evt_body),
+      .trig_accepted_event(trig_accepted_event),
+      .trig_late_event    (trig_late_event),
+      .trig_busy_event    (trig_busy_event),
+      .trig_missed_event  (trig_missed_event),
+      .stale_event        (stale_event)
+  );
+
+  logic [31:0] now_start = '0;
+
+  always @(posedge clk) now <= rst ? now_start : now + 1;
+
+  // Stimulus: records leave the merge at stamp + H + 1, like the merge
+  typedef struct {
+    logic [63:0] data;
+    logic [31:0] release_time;
+  } record_t;
+
+  typedef struct {
+    logic [6:0]  id;
+    logic [31:0] time_value;
+    logic [15:0] age;
+  } trigger_t;
+
+  record_t  records[$];
+  trigger_t triggers[$];
+  int unsigned read_index = 0;
+  int unsigned fire_index = 0;
+
+  function automatic bit released(int unsigned index);
+    logic [31:0] wait_left = records[index].release_time - now;
+    return wait_left == 0 || wait_left[31];
+  endfunction
+
+  assign s_rec_valid = (read_index < records.size()) && released(read_index);
+  assign s_rec_data = s_rec_valid ? records[read_index].data : '0;
+  assign oldest_valid = s_rec_valid;
+  assign oldest_stamp = s_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+
+  always @(posedge clk) begin
+    if (rst) read_index <= 0;
+    else if (s_rec_valid && s_rec_ready) read_index <= read_index + 1;
+  end
+
+  always @(posedge clk) begin
+    s_trig_valid <= 1'b0;
+    if (rst) fire_index <= 0;
+    if (!rst && fire_index < triggers.size() &&
+        now + 1 == triggers[fire_index].time_value + 32'(triggers[fire_index].age)) begin
+      s_trig_valid <= 1'b1;
+      s_trig_id <= triggers[fire_index].id;
+      s_trig_time <= triggers[fire_index].time_value;
+      s_trig_age <= triggers[fire_index].age;
+      fire_index <= fire_index + 1;
+    end
+  end
+
+  // Output capture
+  logic [45:0] seen[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_evt_valid && m_evt_ready) seen.push_back({m_evt_kind, m_evt_body});
+  end
+
+  function automatic logic [63:0] make_hit(int channel, logic [31:0] stamp);
+    logic [63:0] record = '0;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_HIT;
+    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = stamp;
+    record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = channel[5:0];
+    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO] = 8'(channel * 7 + 3);
+    return record;
+  endfunction
+
+  function automatic logic [63:0] make_run(logic [31:0] first, int span, int count, bit buffer);
+    logic [63:0] record = '0;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_RUN;
+    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = first;
+    record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO] = NBK_RUN_SPAN_W'(span);
+    record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = 10'(count);
+    if (buffer) record[NBK_REC_BUFFER_RUN] = 1'b1;
+    return record;
+  endfunction
+
+  function automatic logic [63:0] make_time_marker(logic [31:0] stamp);
+    logic [63:0] record = '0;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_TIME_MARKER;
+    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = stamp;
+    return record;
+  endfunction
+
+  task automatic add_record(logic [63:0] data);
+    record_t entry;
+    entry.data = data;
+    entry.release_time = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] + 32'(HORIZON + 1);
+    records.push_back(entry);
+  endtask
+
+  task automatic add_trigger(int id, logic [31:0] time_value, int age);
+    trigger_t entry;
+    entry.id = 7'(id);
+    entry.time_value = time_value;
+    entry.age = 16'(age);
+    triggers.push_back(entry);
+  endtask
+
+  // Model. Wrap-aware comparisons as the specification states them.
+  function automatic bit not_after(logic [31:0] a, logic [31:0] b);
+    logic [31:0] difference = b - a;
+    return !difference[31];
+  endfunction
+
+  typedef struct {
+    logic [6:0]  id;
+    logic [31:0] time_value;
+    bit          accepted;
+    bit          late;
+    bit          busy;
+    int unsigned hits;
+    int unsigned drops;
+  } outcome_t;
+
+  outcome_t    outcomes[$];
+  logic [45:0] expected_records[$];
+
+  // Which triggers are taken: a slot is busy while its trigger has not
+  // retired; with the output held nothing retires
+  task automatic model_triggers(bit held);
+    int last_id = -1;
+    int slot_owner[8] = '{default: -1};
+    outcomes.delete();
+    foreach (triggers[index]) begin
+      trigger_t trigger = triggers[index];
+      logic [31:0] fire = trigger.time_value + 32'(trigger.age);
+      if (last_id >= 0) begin
+        for (int missed = last_id + 1; missed < int'(trigger.id); missed++) begin
+          outcome_t skipped = '{id: 7'(missed), default: '0};
+          outcomes.push_back(skipped);
+        end
+      end
+      last_id = trigger.id;
+      begin
+        outcome_t outcome = '{id: trigger.id, time_value: trigger.time_value, default: '0};
+        int owner = slot_owner[trigger.id % 8];
+        bit busy = 1'b0;
+        if (owner >= 0) begin
+          logic [31:0] retire_at = outcomes[owner].time_value + 32'(RETIRE_TICKS);
+          logic [31:0] distance = fire - retire_at;
+          if (held) busy = 1'b1;
+          else if (int'(distance) > -RETIRE_MARGIN && int'(distance) < RETIRE_MARGIN)
+            `NBK_ERROR($sformatf("trigger %0d fires too close to a retirement", trigger.id));
+          else busy = distance[31];
+        end
+        if (trigger.age > LATENCY) outcome.late = 1'b1;
+        else if (busy) outcome.busy = 1'b1;
+        else outcome.accepted = 1'b1;
+        outcomes.push_back(outcome);
+        if (outcome.accepted) slot_owner[trigger.id % 8] = outcomes.size() - 1;
+      end
+    end
+  endtask
+
+  function automatic logic [45:0] hit_event(logic [63:0] record, bit is_tagged, bit multi,
+                                            logic [2:0] tag);
+    logic [51:0] packet = '0;
+    packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
+    packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = record[NBK_REC_STAMP_LO+:24];
+    packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = record[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
+    packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
+    if (is_tagged) begin
+      packet[NBK_HIT_MULTI] = multi;
+      packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = tag;
+    end
+    return {is_tagged ? NBK_KIND_TAG : NBK_KIND_HIT, packet[51:8]};
+  endfunction
+
+  function automatic logic [45:0] ctrl_event(logic [2:0] sub, logic [40:0] payload);
+    logic [51:0] packet = '0;
+    packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = sub;
+    packet[48:8] = payload;
+    return {NBK_KIND_CTRL, packet[51:8]};
+  endfunction
+
+  task automatic model_records(logic [1:0] mode);
+    expected_records.delete();
+    foreach (records[index]) begin
+      logic [63:0] record = records[index].data;
+      logic [31:0] first = record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+      logic [1:0] kind = record[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+      if (kind == NBK_REC_TIME_MARKER) begin
+        logic [51:0] packet = '0;
+        packet[NBK_TMK_HIGH_HI:NBK_TMK_HIGH_LO] = first[31:24];
+        expected_records.push_back(ctrl_event(NBK_SUB_TIME_MARKER, packet[48:8]));
+      end else if (kind == NBK_REC_HIT) begin
+        int matching[$];
+        int oldest = -1;
+        int pick = -1;
+        if (mode != NBK_READOUT_STREAM) begin
+          foreach (outcomes[which]) begin
+            if (!outcomes[which].accepted) continue;
+            if (not_after(first, outcomes[which].time_value + POST) && oldest < 0) oldest = which;
+            if (not_after(outcomes[which].time_value - PRE, first) &&
+                not_after(first, outcomes[which].time_value + POST))
+              matching.push_back(which);
+          end
+        end
+        // Lowest in ring order from the oldest live slot
+        for (int step = 0; step < 8 && pick < 0 && matching.size() > 0; step++) begin
+          int slot = (outcomes[oldest].id + step) % 8;
+          foreach (matching[which]) if (outcomes[matching[which]].id % 8 == slot) pick = matching[which];
+        end
+        if (pick >= 0) begin
+          outcomes[pick].hits++;
+          expected_records.push_back(hit_event(record, 1'b1, matching.size() > 1,
+                                               outcomes[pick].id[2:0]));
+        end else if (mode != NBK_READOUT_TRIGGERED) begin
+          expected_records.push_back(hit_event(record, 1'b0, 1'b0, 3'd0));
+        end
+      end else if (kind == NBK_REC_RUN) begin
+        logic [31:0] last = first + 32'(record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
+        int count = record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO];
+        if (record[NBK_REC_BUFFER_RUN]) last = first + 32'(record[NBK_REC_SPAN_LO+:10]);
+        if (mode != NBK_READOUT_STREAM) begin
+          foreach (outcomes[which]) begin
+            if (outcomes[which].accepted && not_after(first, outcomes[which].time_value + POST) &&
+                not_after(outcomes[which].time_value - PRE, last))
+              outcomes[which].drops += count;
+          end
+        end
+        if (mode != NBK_READOUT_TRIGGERED) begin
+          logic [51:0] packet = '0;
+          packet[NBK_RUN_FIRST_HI:NBK_RUN_FIRST_LO] = first[23:0];
+          packet[NBK_RUN_COUNT_HI:NBK_RUN_COUNT_LO] = 10'(count);
+          packet[NBK_RUN_BUFFER] = record[NBK_REC_BUFFER_RUN];
+          expected_records.push_back(ctrl_event(NBK_SUB_DROP_RUN, packet[48:8]));
+        end
+      end
+    end
+  endtask
+
+  // Compare what left against the model
+  task automatic check_outputs(logic [1:0] mode, string scenario);
+    logic [45:0] others[$];
+    int summary_seen[int];
+    int last_tagged[int];
+    foreach (seen[index]) begin
+      logic [45:0] event_bits = seen[index];
+      logic [51:0] packet = {event_bits[43:0], 8'd0};
+      if (event_bits[45:44] == NBK_KIND_CTRL &&
+          packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SUMMARY) begin
+        int id = packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO];
+        bit found = 1'b0;
+        summary_seen[id] = index;
+        foreach (outcomes[which]) begin
+          if (outcomes[which].id != id) continue;
+          found = 1'b1;
+          `NBK_CHECK_EQ(packet[NBK_SUM_LATE], outcomes[which].late, $sformatf("%s summary %0d late", scenario, id));
+          `NBK_CHECK_EQ(packet[NBK_SUM_BUSY], outcomes[which].busy, $sformatf("%s summary %0d busy", scenario, id));
+          `NBK_CHECK_EQ(packet[NBK_SUM_MISSED], !outcomes[which].accepted && !outcomes[which].late && !outcomes[which].busy, $sformatf("%s summary %0d missed", scenario, id));
+          `NBK_CHECK_EQ(int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]), outcomes[which].hits, $sformatf("%s summary %0d hits", scenario, id));
+          `NBK_CHECK_EQ(int'(packet[NBK_SUM_DROPS_HI:NBK_SUM_DROPS_LO]), outcomes[which].drops, $sformatf("%s summary %0d drops", scenario, id));
+          if (last_tagged.exists(id % 8))
+            `NBK_CHECK(last_tagged[id % 8] < index, $sformatf("%s summary %0d after its hits", scenario, id));
+          last_tagged.delete(id % 8);
+        end
+        `NBK_CHECK(found, $sformatf("%s summary for unexpected ID %0d", scenario, id));
+      end else begin
+        if (event_bits[45:44] == NBK_KIND_TAG) last_tagged[packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]] = index;
+        others.push_back(event_bits);
+      end
+    end
+    `NBK_CHECK_EQ(others.size(), expected_records.size(), $sformatf("%s record events", scenario));
+    foreach (expected_records[index]) begin
+      if (index < others.size())
+        `NBK_CHECK_EQ(others[index], expected_records[index], $sformatf("%s record event %0d", scenario, index));
+    end
+    if (mode != NBK_READOUT_STREAM) begin
+      foreach (outcomes[which])
+        `NBK_CHECK(summary_seen.exists(outcomes[which].id), $sformatf("%s summary of ID %0d left", scenario, outcomes[which].id));
+    end else begin
+      `NBK_CHECK_EQ(summary_seen.size(), 0, $sformatf("%s summaries in streaming", scenario));
+    end
+  endtask
+
+  task automatic start(logic [31:0] first_now, logic [1:0] mode);
+    rst <= 1'b1;
+    records.delete();
+    triggers.delete();
+    seen.delete();
+    now_start = first_now;
+    repeat (3) @(posedge clk);
+    readout <= mode;
+    m_evt_ready <= 1'b1;
+    @(posedge clk);
+    rst <= 1'b0;
+  endtask
+
+  task automatic finish_scenario(logic [1:0] mode, bit held, string scenario, int cycles);
+    repeat (cycles) @(posedge clk);
+    model_triggers(held);
+    model_records(mode);
+    check_outputs(mode, scenario);
+    $display("%s: %0d events out, %0d triggers", scenario, seen.size(), triggers.size());
+  endtask
+
+  // Windows across the 32-bit wrap, multi-match, age exactly L, late and missed
+  task automatic scenario_wrap(logic [1:0] mode, string name);
+    logic [31:0] t0 = 32'hFFFF_FFF0;
+    start(32'hFFFF_F800, mode);
+    add_trigger(0, t0, 100);
+    add_trigger(1, t0 + 40, LATENCY);
+    add_trigger(2, 32'h100, LATENCY + 1);
+    add_trigger(5, 32'h600, 50);
+    add_trigger(6, 32'h800, 50);
+    add_trigger(9, 32'h820, 50);
+    add_record(make_hit(1, t0 - 65));
+    add_record(make_hit(2, t0 - 64));
+    add_record(make_hit(3, t0 - 30));
+    add_record(make_hit(4, 32'hFFFF_FFFF));
+    add_record(make_time_marker(32'h0));
+    add_record(make_hit(5, 32'h0));
+    add_record(make_hit(6, 32'h10));
+    add_record(make_hit(7, 32'h30));
+    add_record(make_hit(8, 32'h31));
+    add_record(make_run(32'h50, 32, 5, 1'b0));
+    add_record(make_hit(9, 32'h58));
+    add_record(make_hit(10, 32'h59));
+    add_record(make_hit(11, 32'h5C0));
+    add_record(make_run(32'h630, 16, 3, 1'b1));
+    add_record(make_hit(12, 32'h700));
+    add_record(make_hit(13, 32'h810));
+    add_record(make_hit(14, 32'h870));
+    finish_scenario(mode, 1'b0, name, 6000);
+  endtask
+
+  // More than eight triggers and no hits at all
+  task automatic scenario_quiet();
+    start(32'h0010_0000, NBK_READOUT_TRIGGERED);
+    for (int index = 0; index < 12; index++) add_trigger(10 + index, 32'h0010_0400 + 300 * index, 100);
+    finish_scenario(NBK_READOUT_TRIGGERED, 1'b0, "quiet", 12 * 300 + 4000);
+  endtask
+
+  // Output held while triggers arrive: no slot frees, later ones are busy
+  task automatic scenario_held();
+    logic [31:0] base = 32'h0200_0000;
+    start(base, NBK_READOUT_TRIGGERED);
+    m_evt_ready <= 1'b0;
+    for (int index = 0; index < 4; index++) add_record(make_time_marker(base - 32'h100 + index));
+    for (int index = 0; index < 12; index++) add_trigger(30 + index, base + 32'h400 + 300 * index, 100);
+    add_record(make_hit(20, base + 32'h400 - 10));
+    add_record(make_hit(21, base + 32'h400 + 300 + 5));
+    add_record(make_hit(22, base + 32'h400 + 300 * 9 + 1));
+    repeat (12 * 300 + 3000) @(posedge clk);
+    `NBK_CHECK_EQ(seen.size(), 0, "held: nothing leaves while held");
+    m_evt_ready <= 1'b1;
+    finish_scenario(NBK_READOUT_TRIGGERED, 1'b1, "held", 3000);
+  endtask
+
+  initial begin
+    void'($urandom(nbk_tb_pkg::tb_seed()));
+    scenario_wrap(NBK_READOUT_TRIGGERED, "wrap triggered");
+    scenario_wrap(NBK_READOUT_COMBINED, "wrap combined");
+    scenario_wrap(NBK_READOUT_STREAM, "wrap streaming");
+    scenario_quiet();
+    scenario_held();
+    `NBK_FINISH;
+  end
+
+endmodule
