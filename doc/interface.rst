@@ -148,12 +148,15 @@ from the first source that fires while it is idle.
 * **Cross**: any enabled channel's synchronized rising edge in cycle *n + 2*
   makes every other idle, enabled channel start a sequence as if its own
   discriminator had risen in the same cycle *n*, with the same stamp.
-* **Periodic forced**: when the tile time is a multiple of ``PERIOD``
-  (``t mod PERIOD = 0``, evaluated on the low bits when ``PERIOD`` is a power
-  of two, otherwise by a down counter reloaded with ``PERIOD`` at every
-  firing), every idle, enabled channel starts a sequence with stamp equal to
-  that tile time. ``PERIOD`` must be at least 256.
-* **Injection**: when the tile time equals ``INJ_TIME``, every channel in
+* **Periodic forced**: when ``PERIOD`` is a power of two, it fires whenever
+  ``t mod PERIOD = 0``. Otherwise a down counter fires at ``t = k x PERIOD``
+  counted from reset, and from the load after each sync, and is reloaded
+  with ``PERIOD`` at every firing. It never fires in the first cycle after
+  reset, and ``PERIOD`` = 0 acts as ``2^32``. At a firing every idle,
+  enabled channel starts a sequence with the firing cycle's tile time as
+  its stamp. ``PERIOD`` must be at least 256.
+* **Injection**: when the tile time equals ``INJ_TIME`` (a sync that jumps
+  over it skips the injection), every channel in
   ``INJ_MASK`` writes one entry with stamp ``INJ_TIME``, one sample and code
   ``INJ_CODE`` without using the ADC, if its FIFO has room. Injection does
   not need the channel to be enabled or idle and does not start a hold-off.
@@ -170,7 +173,7 @@ which keeps the channel's output in stamp order. The run is written as one
 FIFO entry as soon as two entries are free, so that the run never takes the
 only free entry and blocks every following hit. After the run is written,
 new hits are written normally. A run's count saturates at 1023 and its
-span (last stamp minus first stamp) at ``2^18 - 1``.
+span (last stamp minus first stamp) at ``2^17 - 1``.
 
 A drop run is ordered by its first stamp.
 
@@ -300,6 +303,13 @@ significant bit first, with the polynomial and initial value of the packet
 CRC. The flow-control bit is 1 for XOFF and 0 for XON. A field group whose
 CRC fails, or that contains a K-character or a code error in its field, is
 dropped, counted in the port's ``FIELD_ERR`` counter and has no other effect.
+A code error inside a field does not cut the packet around the group. A
+K-character inside a field is then handled as itself. The flow-control bit is
+the port's receive state at the time ``d2`` is chosen.
+
+A packet is cut (``ABORT`` counter, error class ``PACKET_ABORT``) by a
+start-of-packet, an IDLE, K28.7 or a code error among its characters, and by
+loss of lock or a change out of normal mode.
 
 Transmit priority
 ~~~~~~~~~~~~~~~~~
@@ -339,7 +349,12 @@ The transmitter of the same port sends the state:
 * in the flow-control bit of every field group it sends,
 * again (as a character) for every start-of-packet that the port's receiver
   decodes while the state is XOFF,
-* again every 128 characters in any case.
+* again every 128 characters in any case (a character is due when 127
+  characters have passed without one).
+
+A field group carrying the state does not cancel a due XON or XOFF
+character. The far-end state starts as XON after reset and changes only
+while the receiver is locked.
 
 A XON or XOFF character, or the flow-control bit of a field group whose CRC
 is good, sets the far-end state used by the transmitter from the cycle after
@@ -350,14 +365,13 @@ our occupancy 6) at its commit edge *c*. Our receiver decodes its
 start-of-packet at *c* + *d* + 52 cycles at the latest (link delay *d* at most
 13, 40 cycles of character, 12 cycles of synchronizer, alignment and
 decode). The XOFF state is effective in our transmitter in the next cycle.
-The transmitter may be in the middle of a character (up to 40 cycles) and
-may then owe one started field group (up to 5 characters, 200 cycles) whose
-flow-control bit is already XOFF. At worst the XOFF character follows two
-more field groups that outrank it, each of which already carries the XOFF
-bit, so the far end learns the state within 40 + 200 cycles of the decode
-from the first group's field. The far end's receiver then needs *d* + 40 x 5
-+ 12 cycles to check that group. The total is at most 13 + 52 + 1 + 40 + 200
-+ 13 + 212 = 531 cycles, under 2 packet times (720 cycles), so the far end
+The transmitter may be in the middle of a character (up to 40 cycles), and
+then in a started field group whose ``d2`` was already chosen (up to 40 more
+cycles to its end). The next character sent is either the XOFF character or
+a field group whose ``d2`` carries XOFF, committed at most 200 cycles later.
+The far end's receiver then needs *d* + 40 x 5 + 12 cycles to check that
+group. The total is at most 13 + 52 + 1 + 40 + 40 + 200 + 13 + 212 = 571
+cycles, under 2 packet times (720 cycles), so the far end
 starts at most packet *p* + 1 after it (packet 7), which finishes in FIFO
 slot 7. Slot 8 remains free, so the FIFO never overflows.
 
@@ -368,24 +382,35 @@ Lock
 ~~~~
 
 A receiver is *locked* after it has seen ``LOCK_CFG.commas`` commas at the
-same word alignment with no code error between them. A locked receiver loses
-lock when it counts ``LOCK_CFG.errors`` code or disparity errors within a
-window of ``LOCK_CFG.window`` characters. A receiver that is not locked
-delivers no packet and no K-group. Loss of lock is counted in the port's
-``LOCK_LOSS`` counter and raises error class ``LOCK_LOST``.
+same word alignment with no code or disparity error between them. The comma
+that sets the alignment counts as the first. A locked receiver loses lock
+when it counts ``LOCK_CFG.errors`` code or disparity errors within a window
+of ``LOCK_CFG.window`` characters that opens at the first error. A value of
+0 in any of the three fields acts as 1. A comma at a new alignment while
+locked realigns without losing lock. A receiver that is not locked delivers
+no packet and no K-group. Loss of lock restarts the phase picker and the
+word alignment, is counted in the port's ``LOCK_LOSS`` counter and raises
+error class ``LOCK_LOST``.
+
+The running disparity is taken from every realigning comma, so that comma
+raises no disparity error. A character with a disparity error but a valid
+code is used normally. Only code errors cut packets and field groups.
 
 Phase picker and drift
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The receiver samples ``link_rx`` every cycle, four samples a bit. It places
 its sampling point two samples after the transitions it sees and moves that
-point by one sample at a time, with hysteresis, when the transitions move.
+point by one sample at a time when four transitions in a row fall on the
+same side of the expected place. A transition exactly on the sampling point
+counts as late.
 Every move is counted in the port's signed 8-bit *drift counter*, +1 when
 the sampling point moves later. A move may make one bit period 3 or 5 cycles
 long. Exactly one bit is delivered per bit period. The drift counter is
 cleared by the chip reset and by the port's soft link reset and never
-otherwise. The first placement after reset or after loss of lock is not a
-move.
+otherwise. Only moves made while the receiver is locked are
+counted, so the settling after reset or after loss of lock is part of the
+first placement. The counter wraps modulo 256.
 
 The receiver reconstructs each character's arrival edge from the sampling
 point, so a delay change that the picker has not yet followed moves the
@@ -398,10 +423,17 @@ Port modes
 ``PORT_MODE`` sets each port to normal, loopback or PRBS. In loopback, every
 character the receiver decodes is retransmitted unchanged on the same port
 (packets and K-groups are not interpreted), and the port's packet and
-K-group paths are idle. In PRBS mode the transmitter sends the PRBS-7
-sequence ``x^7 + x^6 + 1`` as data characters (8 sequence bits per character,
-one IDLE every 16 characters for alignment) and the receiver checks it and
-counts every bit in error in ``PRBS_ERR``. A test mode returns to normal by
+K-group paths are idle. In PRBS mode the transmitter sends the PRBS-7 sequence ``x^7 + x^6 + 1`` as
+data characters, 8 sequence bits per character with the earliest bit in bit
+7, starting from state 7F. Every 16th character is an IDLE for alignment,
+and the first character after entering the mode is one. The receiver seeds
+its checker from the first data character, reseeds after 4 or more wrong
+bits in one character, and counts every bit in error in ``PRBS_ERR``. A
+character with a code error advances the sequence and counts no PRBS error.
+In loopback, characters with a code error are not sent back, and the
+transmitter sends IDLE when it has nothing to return. A mode change takes
+effect at the first character boundary outside a packet or group. In a test
+mode, K-group requests to the port are dropped and packets wait. A test mode returns to normal by
 itself ``PORT_TEST_TIME`` cycles after it was written, so a test mode set on
 the controller's link cannot cut the tile off.
 
@@ -498,7 +530,10 @@ Bits [51:49] give the subtype and [48:8] the payload. Unlisted bits are 0.
      - flush marker
      - [48:47] old upstream port, [46:45] new upstream port
 
-A time marker is emitted for every tile time that is a multiple of ``2^24``.
+A time marker is emitted for every tile time that is a multiple of ``2^24``,
+including tile time 0 in the first cycle after reset. When a sync load lands
+on a multiple of ``2^24`` or moves the time into another ``2^24`` block, a
+marker with the new block's stamp and the new epoch is emitted at the load.
 It leaves in time order with the hits: after every hit older than it, before
 every hit with the same or a newer stamp. With the last marker's high byte
 the controller rebuilds a hit's 32-bit stamp from its 24 bits.
@@ -631,8 +666,15 @@ hits: they are dropped, counted in ``BUF_DROPS`` and folded into a pending
 buffer run (first stamp, last stamp, count). Markers are always taken while
 any entry is free. A pending run is written at its place in the stream once
 ``RUN_ROOM`` entries are free, or just before a marker, which closes it so
-that a run never spans a marker. While a run is pending, every arriving hit
-joins it.
+that a run never spans a marker. While a run is pending, every arriving hit joins it.
+
+A hit is taken or dropped whole, decided at its first sample, and
+``BUF_DROPS`` and run counts count hits. A channel drop run that arrives at
+a full buffer joins the pending run with its count and last stamp. A marker
+that arrives with a run pending and one entry free takes the entry, and the
+run is discarded with a ``RUN_SATURATED`` error. A marker that finds no entry
+free is dropped and counted in ``BUF_DROPS``. The four reserved entries
+cover two marker and run pairs in one overflow.
 
 Readout modes
 ~~~~~~~~~~~~~
@@ -666,8 +708,9 @@ with the missed flag and zero counts. Any other ID is a duplicate and is
 ignored. After reset, the first TRIG is new with nothing missed.
 
 A new trigger is accepted when its age at arrival is at most ``LATENCY``
-(L) and its table slot, ID mod 8, is free. A trigger whose age exceeds L gets
-a summary flagged late, one whose slot is busy a summary flagged busy. Such
+(L) and its table slot, ID mod 8, is free. A trigger whose age exceeds L gets a summary flagged late, one whose slot
+is busy a summary flagged busy (a late trigger whose slot is also busy is
+flagged late only). Such
 a trigger matches nothing. An age of exactly L is accepted.
 
 Window matching
@@ -681,7 +724,8 @@ its stamp is older than *D*. The matcher decides records one per cycle in
 buffer order.
 
 A hit that matches leaves tagged with the ID of the lowest matching trigger,
-counted in ring order from the oldest occupied slot, with the multi-match
+counted in ring order from the slot of the oldest accepted trigger whose
+``T + POST`` is not older than the hit, with the multi-match
 flag set when more than one trigger matched. It counts only in that
 trigger's summary. A drop run is decided once its last stamp is decidable,
 and its count is added to the drop count of every accepted trigger whose
@@ -697,7 +741,12 @@ matcher in order.
 
 If the output is held (XOFF), the matcher stops reading, retirement stops
 and later triggers may find their slot busy. This is the intended overload
-behaviour.
+behaviour. Up to 16 late, busy or missed summaries wait for the output.
+Beyond that they are lost, while the counters stay exact.
+
+In streaming mode a new trigger only updates the last ID taken. It gets no
+table entry and no summary, and triggers already in the table still retire.
+The matcher neither decides nor retires in the 8 cycles after a sync load.
 
 Epochs and sync
 ~~~~~~~~~~~~~~~
@@ -706,9 +755,8 @@ At a sync the tile time jumps by Δ and a new epoch starts. The matcher keeps
 the Δ of every sync whose sync marker it has not yet read, up to three, and
 compares a record of an older epoch after adding those Δs to its stamp.
 Trigger times in the table are moved by Δ at the load edge. If a fourth sync
-comes while records of the oldest pending epoch remain undecided, those
-records are decided as matching no trigger, and each raises
-``STALE_EPOCH``. Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
+comes while records of the oldest pending epoch remain undecided, those records are decided as matching no trigger, and each raises
+``STALE_EPOCH`` (in triggered and combined modes). Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
 never cause this.
 
 Timing unit
@@ -746,6 +794,11 @@ receivers were last reset; an odd sum flags a link where this does not
 hold. After a soft link reset of either end, both ends must be reset and the
 link probed again.
 
+A probe is outstanding for 4,096 cycles from its commit or until its reply
+arrives, and a reply is taken only while its probe is outstanding. A new
+probe request on a port waits while that port has a probe outstanding.
+Requests to a port that is unlocked or in reset are dropped.
+
 A PROBE_ALL is accepted on any port of the failover mask, unless another was
 accepted in the last 4,096 cycles. An accepted PROBE_ALL probes every port
 of the failover mask and is passed on, as a PROBE_ALL, on every port of
@@ -758,9 +811,9 @@ The controller sends SYNC with correction 0 and a sequence number. A chip
 accepts a SYNC with a good field on any port of its failover mask, unless
 its sequence number is one of the last 64 taken (the rule of trigger IDs,
 without missed reports). At the arrival edge *a* of the K-character, the
-*age* is ``correction + effective delay of that port at a``. The tile time is
-loaded at the edge *e* at which the field check completes so that
-``t(e) = age + (e - a)``, with ``e - a`` read from the residence counter.
+*age* is ``correction + effective delay of that port at a``. The tile time is loaded 3 cycles after the field check completes, at an
+edge *e* with ``t(e) = age + (e - a)`` and ``e - a`` read from the residence
+counter. The ages are clamped to ``0 .. FFFF`` before the load.
 Every chip therefore holds the same tile time in the same cycle, which is
 the controller's count of cycles since the commit edge of its SYNC.
 
@@ -776,8 +829,14 @@ Trigger time
 The controller sends TRIG with the age equal to its own latency from the
 trigger moment to the commit edge. A chip computes the age at arrival as
 ``field + effective delay`` (16 bits, saturating) and the trigger time
-``T = t(a) - age``. Only the accepted copy of a trigger is forwarded, with
-age ``age + (commit edge - a)``, saturating.
+``T = t(a) - age``. Only the accepted copy of a trigger is forwarded, with age
+``age + (commit edge - a)``, saturating. The trigger enters the matcher 3
+cycles after its field check, so G = 256 cycles covers the 200 cycles of the
+group, the receiver pipeline and these 3 cycles.
+
+If two ports report copies with different new IDs in the same cycle, only
+the lower port's is taken. The other ID is taken when a later copy arrives,
+or is reported as missed.
 
 Router
 ------
@@ -787,11 +846,15 @@ Queues
 
 Each port has an eight-packet data FIFO for packets bound upstream and a
 four-packet command queue for commands bound to this chip or downstream.
-Packets with a bad CRC are dropped and counted (``CRC_ERR``). Every packet
-that arrives at the upstream port is a command queue packet. Every packet on
-another port goes to its data FIFO, except command packets (subtype 6),
-which go to the command queue when the port is enabled for commands
-(``CMD_ENABLE``) and are dropped otherwise. A packet arriving at a full queue
+Packets with a bad CRC are dropped and counted (``CRC_ERR``). A
+start-of-packet on the current upstream port reserves a command queue slot,
+and on any other port a data FIFO slot. When the packet is complete the
+reservation is released and the packet is stored by its content: a command
+(subtype 6) goes to the command queue if the port is enabled for commands
+(``CMD_ENABLE``) and is dropped otherwise, and any other packet goes to the
+data FIFO, except on the upstream port, where it is dropped. These drops are
+not counted. If the queue was full at the start-of-packet, nothing is
+reserved and the packet overflows at its end unless room has appeared. A packet arriving at a full queue
 is dropped and counted (``FIFO_OVERFLOW``); flow control prevents this in
 normal operation.
 
@@ -813,13 +876,15 @@ The downstream ports are those of ``COMMAND_MASK``.
 
 Before any upstream port is selected, a chip accepts commands for its chip
 ID, the default ID 126 or the broadcast ID on any port enabled for commands
-and sends each reply on the port the command came in on.
+and sends each reply on the port the command came in on. Any other local
+packet is discarded while no upstream port is selected. The first selection
+does not move the ``CMD_ENABLE`` bits.
 
 Command handling
 ~~~~~~~~~~~~~~~~
 
-A command whose chip ID is this chip's ID or 127 is executed. A command for
-another chip, and every broadcast, is forwarded on every downstream port.
+A command whose chip ID is this chip's ID or 127 is executed. A command for another chip, and every broadcast, is forwarded on every
+downstream port except the one it came in on.
 Commands are taken from the ports' command queues one at a time, in
 round-robin order over the ports. A command is executed in one cycle and its
 reply enters the packet builder's reply queue. A forwarded command leaves the
@@ -829,7 +894,8 @@ Weighted round-robin
 ~~~~~~~~~~~~~~~~~~~~
 
 Upstream-bound packets come from the local packet builder and from the data
-FIFO of every downstream port. The arbiter serves them in rounds. In each
+FIFO of every other port, so packets left in a former downstream port's FIFO
+still leave. The arbiter serves them in rounds. In each
 round the local source may send one packet and downstream port *p* up to
 ``WEIGHT[p]`` packets, in port order, and an input with nothing to send is
 skipped. The next packet is chosen while the current one is on the line, so
@@ -840,20 +906,27 @@ sources is free within these rules.
 Hop count
 ~~~~~~~~~
 
-Every forwarded packet gets hop count + 1 and a recomputed CRC. A packet
-whose new count would exceed ``HOP_LIMIT`` is dropped and counted
-(``HOP_KILL``). Routes of up to 31 hops work with the reset value.
+Every forwarded packet gets hop count + 1 and a recomputed CRC. A packet whose new count would exceed ``HOP_LIMIT`` is dropped and counted
+(``HOP_KILL`` of the port it arrived on). For a command, only the forwarded
+copies are dropped, and the command is still executed if it is for this
+chip. Routes of up to 31 hops work with the reset value.
 
 Hold and ordered route change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writing ``ROUTE.hold`` = 1 makes the chip stop sending upstream after the
 reply to that write, which is its last packet on the current upstream port.
+A packet that had already been handed to the transmitter also finishes on the
+old port.
 The chip keeps taking packets into its FIFOs, under flow control, and keeps
 executing commands, whose replies wait. The controller then knows that every
 earlier packet through the chip has arrived. It writes ``ROUTE`` with the
 new failover mask and ``hold`` = 0 in one write, and the reply to that write
 is the first packet on the new upstream port.
+
+While a chip is held, the controller sends it no command and no broadcast
+other than the ``ROUTE`` write that releases it, because replies wait during
+hold and a full reply path would stall the command queue.
 
 The controller's procedure for an ordered route change of chip *C*:
 
@@ -866,10 +939,12 @@ The controller's procedure for an ordered route change of chip *C*:
 Failover
 ~~~~~~~~
 
-When the upstream receiver loses lock, the chip moves to the next locked
+When the upstream receiver loses lock, or its port enters a soft link
+reset, after it had been locked, the chip moves to the next locked
 port of the failover mask in ascending order (wrapping), enters hold at once
-and sends an error report of class FAILOVER on the new port, which passes
-the hold. It also sends a flush marker as its last packet on the old port,
+and sends an error report of class FAILOVER on the new port, which passes the
+hold. If no other port of the mask is locked, the chip waits in hold until
+one is. It also sends a flush marker as its last packet on the old port,
 where the transmitter still works. The controller clears hold once it has
 seen the flush marker, or has read the old parent's ``FIFO_LEVEL`` for this
 port as zero. Packets lost with a dead link are counted, not recovered.
@@ -926,7 +1001,8 @@ the increment is not lost.
      - WO
      - 0
      - write 1 to act, reads 0: [3:0] probe port, [4] clear counters,
-       [5] send PROBE_ALL on every port of ``COMMAND_MASK``
+       [5] send PROBE_ALL on every port of ``COMMAND_MASK`` (the chip itself does
+       not probe)
    * - 04
      - ROUTE
      - RW
@@ -1166,7 +1242,7 @@ Per-port registers sit at ``40 + 16p + i``:
    * - 6
      - PKT_OUT
      - RO
-     - packets sent
+          - packets sent, counted at the commit of the last character
    * - 7
      - XOFF_TIME
      - RO
@@ -1202,7 +1278,8 @@ Per-port registers sit at ``40 + 16p + i``:
    * - F
      - KCHAR_OUT
      - RO
-     - K-characters sent other than idle and start-of-packet
+          - K-characters sent other than IDLE and the three start-of-packet
+       codes, looped ones included
 
 Reset
 -----

@@ -1,0 +1,130 @@
+Nobeoka-ROC design
+==================
+
+Nobeoka-ROC turns discriminator edges and ADC codes on 64 channels into
+time-ordered 64-bit packets and forwards packets between four neighbour
+links, so that up to 100 chips on an anode tile reach one controller. Every
+chip of a tile runs from the same 64 MHz clock and the same reset. A tick of
+tile time is one clock cycle everywhere, and the only unknowns between chips
+are whole-cycle link delays and where each receiver samples its line. There
+is one clock domain. The reset input goes through a synchronizer and every
+flop resets synchronously.
+
+Block diagram
+-------------
+
+::
+
+        disc[63:0]  adc_*[63:0]
+             |          |
+     +-------v----------v-------+      time, epoch,
+     |  64 x nbk_channel        |<---- edge time ---------------+
+     |  sync, stamp, ADC,      |                                |
+     |  4-hit FIFO, drop run   |                                |
+     +------------+------------+                                |
+                  | 64 FIFO heads                               |
+     +------------v------------+   time and sync markers  +-----+------+
+     |  nbk_merge              |<-------------------------+ nbk_timing |
+     |  8 x 8-way + 8-way min  |                          | tile time, |
+     +------------+------------+                          | residence, |
+                  | one record per cycle                  | probes,    |
+     +------------v------------+                          | sync, trig |
+     |  nbk_hit_buffer         |                          +--+------+--+
+     |  2 x 1024x64 SRAM       |              triggers, Δ    |      ^
+     +------------+------------+ <---------------------------+      |
+                  |                                          |      | K-groups
+     +------------v------------+                             |      |
+     |  nbk_matcher            |          K-group requests   |      |
+     |  8-slot trigger table   |                             v      |
+     +------------+------------+    +-------------+   +------------+--+
+                  |                 | nbk_config  |   | 4 x link_tx   |---> link_tx[3:0]
+     +------------v------------+    | registers,  |   | 4 x link_rx   |<--- link_rx[3:0]
+     |  nbk_packet_builder     |<---+ replies,    |   +---+-------^---+
+     |  CRC-8, replies, errors |    | counters    |       |       |
+     +------------+------------+    +------^------+       |       |
+                  | local packets          | commands     |       |
+     +------------v------------------------+--------------v-------+---+
+     |  nbk_router: data FIFOs, command queues, XON/XOFF, upstream     |
+     |  choice, weighted round-robin, flooding, hop count, hold        |
+     +-----------------------------------------------------------------+
+
+The hit path runs top to bottom: channels, merge, buffer, matcher, packet
+builder, router, transmitter. Commands and broadcasts come the other way:
+receiver, router or timing unit, configuration. Units talk through
+valid/ready streams (``m_`` on the producer side, ``s_`` on the consumer
+side), except the current time, which the timing unit broadcasts.
+
+Hit path
+--------
+
+A channel synchronizes its discriminator through two flops and takes the
+stamp from ``edge_time``, a copy of the tile time that the timing unit
+delays by the same two cycles. A stamp is therefore the tile time of the
+cycle in which the edge happened, and a sync or a wrap while the edge
+crosses the synchronizer cannot corrupt it. The channel then runs one to four
+conversions, writes one FIFO entry per hit with all its codes, and stays
+blind for the hold-off.
+
+The channel also enforces the horizon as a deadline. Every hit must be in its
+FIFO by its stamp plus ``HORIZON``, and a conversion that would end later is
+aborted. The merge can then release a head once ``now - HORIZON`` has passed
+its stamp, knowing that no channel can still report an older hit. For
+example, with ``HORIZON`` = 256 a hit stamped 1000 is in its FIFO by tile time
+1255 and leaves the merge at 1257 at the earliest.
+
+The merge has two levels of eight-way minimum: eight groups of eight
+channels, each with a two-entry queue, and a top level over the eight queue
+heads plus the time and sync markers. Comparisons are wrap-aware, epoch
+first and then the signed 32-bit stamp difference. A head that becomes
+releasable moves up in the cycle it becomes releasable unless the queue above
+is full, and then the queue's head is older, so both levels stay ordered.
+
+The hit buffer is a circular buffer of 2,048 records in two single-port
+SRAM banks split by address bit 0. A write goes every cycle. A read goes in
+every cycle whose write uses the other bank. When the buffer is nearly full it
+keeps its last four entries for markers and folds arriving hits into a
+pending run.
+
+The matcher reads the buffer in order. In streaming mode records pass
+straight through. In triggered and combined modes a record is decided once
+its stamp is older than ``now - L - PRE - G``, because by then every trigger
+whose window could hold it has arrived. All eight trigger slots are compared
+in parallel. A trigger retires, and its summary leaves, once the decided time
+has passed ``T + POST``.
+
+Timing
+------
+
+The tile time is a 32-bit counter. A separate free-running 16-bit residence
+counter is never loaded, and every interval (arrival to commit, probe round
+trip, turnaround) is measured on it. A receiver reports each K-group with the
+residence time of its K-character's arrival edge, and a transmitter writes
+the residence time into a forwarded field at the commit edge, so a SYNC's
+correction grows by exactly the link delay and residence time at every hop.
+The result is that every chip loads the same tile time in the same cycle.
+
+Probes measure link delays. The prober halves the round trip less the far
+end's turnaround and less both ends' drift counters, and adds its own drift
+back whenever the delay is used. The picker can therefore move on either end
+between a probe and a sync without costing a tick.
+
+Router
+------
+
+Every port has an eight-packet data FIFO for packets going up and a
+four-packet command queue. A port sends XOFF at six data packets or two
+commands, which leaves room for the round trip (about 530 cycles in the worst
+case, under two packet times). The upstream port is chosen from the failover
+mask and stays until software or failover changes it. Upstream packets are
+served by weighted round-robin, with the local packet builder at weight 1 and
+each downstream port at the size of its subtree, so on a saturated tile every
+chip gets its share of the root link.
+
+Verification
+------------
+
+The link layer and the router have their own testbenches. The merge and the
+matcher are checked against independent models. The whole chip is tested on a
+tile of chips joined by link models, with a controller model, front-end
+models and one transaction-level reference model that predicts every packet
+reaching the controller. The README lists what runs today.
