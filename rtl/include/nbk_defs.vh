@@ -36,7 +36,7 @@ localparam integer NBK_SAMPLE_W = 2;
 localparam integer NBK_TRIM_W = 4;
 localparam integer NBK_CHANNEL_FIFO_DEPTH = 4;
 localparam integer NBK_RUN_COUNT_W = 10;
-localparam integer NBK_RUN_SPAN_W = 18;
+localparam integer NBK_RUN_SPAN_W = 17;
 
 // 8b10b control characters (K28.7 is never used)
 localparam [7:0] NBK_K_IDLE = 8'hBC;       // K28.5, comma
@@ -233,13 +233,13 @@ localparam integer NBK_REC_CODE_HI = 21;
 localparam integer NBK_REC_CODE_LO = 14;
 localparam integer NBK_REC_SAMPLE_HI = 13;
 localparam integer NBK_REC_SAMPLE_LO = 12;
-localparam integer NBK_REC_SPAN_HI = 27;
+localparam integer NBK_REC_SPAN_HI = 26;
 localparam integer NBK_REC_SPAN_LO = 10;
 localparam integer NBK_REC_COUNT_HI = 9;
 localparam integer NBK_REC_COUNT_LO = 0;
 localparam integer NBK_REC_SEQ_HI = 27;
 localparam integer NBK_REC_SEQ_LO = 21;
-localparam integer NBK_REC_BUFFER_RUN = 20;
+localparam integer NBK_REC_BUFFER_RUN = 27;
 localparam [1:0] NBK_REC_HIT = 2'd0;
 localparam [1:0] NBK_REC_RUN = 2'd1;
 localparam [1:0] NBK_REC_TIME_MARKER = 2'd2;
