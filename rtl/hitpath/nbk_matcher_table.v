@@ -142,9 +142,9 @@ module nbk_matcher_table (
   wire [SLOTS-1:0] retire_ready = passed_reg & valid_reg & ~changed_reg;
   reg [SLOT_W-1:0] retire_slot;
 
-  integer slot;
 
-  always @* begin
+  always @* begin : retire_pick
+    integer slot;
     retire_slot = {SLOT_W{1'b0}};
     for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
       if (retire_ready[slot]) begin
@@ -182,7 +182,8 @@ module nbk_matcher_table (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_registers
+    integer slot;
     if (rst) begin
       valid_reg     <= {SLOTS{1'b0}};
       older_reg     <= {SLOTS * SLOTS{1'b0}};
@@ -234,7 +235,8 @@ module nbk_matcher_table (
 
   // Window edges and retirement comparisons
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_counts
+    integer slot;
     if (rst) begin
       window_valid_reg <= {SLOTS{1'b0}};
       passed_reg       <= {SLOTS{1'b0}};

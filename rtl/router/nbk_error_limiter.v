@@ -41,10 +41,10 @@ module nbk_error_limiter (
   reg     [         CLASSES-1:0] eligible;
   reg     [ NBK_ERR_COUNT_W-1:0] base_count;
   reg     [   NBK_ERR_COUNT_W:0] sum;
-  integer                        class_index;
 
   // Classes ready for a report
-  always @* begin
+  always @* begin : eligible_classes
+    integer class_index;
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
       eligible[class_index] = (count_reg[class_index] != {NBK_ERR_COUNT_W{1'b0}}) &&
           ((timer_reg[class_index] == {TIMER_W{1'b0}}) || (class_index[NBK_ERR_CLASS_W-1:0] == NBK_ERR_FAILOVER));
@@ -52,7 +52,8 @@ module nbk_error_limiter (
   end
 
   // Lowest eligible class
-  always @* begin
+  always @* begin : report_pick
+    integer class_index;
     m_report_valid  = 1'b0;
     m_report_class  = {NBK_ERR_CLASS_W{1'b0}};
     m_report_source = source_reg[0];
@@ -70,7 +71,8 @@ module nbk_error_limiter (
   wire taken = m_report_valid && m_report_ready;
 
   // New events on top of what is left after a report
-  always @* begin
+  always @* begin : class_updates
+    integer class_index;
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
       base_count = (taken && (m_report_class == class_index[NBK_ERR_CLASS_W-1:0])) ?
           {NBK_ERR_COUNT_W{1'b0}} : count_reg[class_index];
@@ -86,7 +88,8 @@ module nbk_error_limiter (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : class_registers
+    integer class_index;
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
       if (rst) begin
         count_reg[class_index]  <= {NBK_ERR_COUNT_W{1'b0}};

@@ -12,7 +12,10 @@ module nbk_router (
     input wire [  3:0] rx_sop_valid,
     // The kind is known again at the packet's end, where it is used
     /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
     input wire [  7:0] rx_sop_kind,
+`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  3:0] rx_pkt_valid,
     input wire [255:0] rx_pkt_data,
@@ -128,7 +131,6 @@ module nbk_router (
   reg                              load_upstream;
   reg     [      NBK_PACKET_W-1:0] upstream_data;
   reg     [        NBK_KIND_W-1:0] upstream_kind;
-  integer                          port_index;
 
   genvar p;
 
@@ -273,7 +275,8 @@ module nbk_router (
   // command, upstream traffic, local packet on its own port
   wire [PORTS-1:0] out_free = (~out_valid_reg | m_tx_ready) & ~port_rst;
 
-  always @* begin
+  always @* begin : output_loads
+    integer port_index;
     load_flush    = {PORTS{1'b0}};
     load_report   = {PORTS{1'b0}};
     load_forward  = {PORTS{1'b0}};
@@ -297,7 +300,8 @@ module nbk_router (
   end
 
   // Granted upstream input
-  always @* begin
+  always @* begin : upstream_select
+    integer port_index;
     upstream_data = local_data_reg;
     upstream_kind = local_kind_reg;
     for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
@@ -311,7 +315,8 @@ module nbk_router (
   assign data_ready = grant[PORTS:1] & {PORTS{load_upstream}};
 
   // Output registers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : output_valid
+    integer port_index;
     if (rst) begin
       out_valid_reg <= {PORTS{1'b0}};
     end else begin
@@ -329,7 +334,8 @@ module nbk_router (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : output_data
+    integer port_index;
     for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
       if (load_flush[port_index]) begin
         out_data_reg[port_index] <= {flush_header, flush_crc};
