@@ -1,0 +1,184 @@
+// Assertions for nbk_config, bound into the unit
+module nbk_config_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        s_cmd_valid,
+    input logic        s_cmd_ready,
+    input logic [63:0] s_cmd_data,
+    input logic [ 1:0] s_cmd_port,
+    input logic        m_reply_valid,
+    input logic        m_reply_ready,
+    input logic [40:0] m_reply_payload,
+    input logic        m_reply_port_valid,
+    input logic [ 1:0] m_reply_port,
+    input logic        m_reply_hold_mark,
+    input logic        upstream_change,
+    input logic [ 1:0] upstream_old,
+    input logic [ 1:0] upstream_new,
+    input logic        upstream_valid_reg,
+    input logic        route_write,
+    input logic [ 3:0] probe_request,
+    input logic        probe_all_request,
+    input logic        clear_counters,
+    input logic [ 3:0] cfg_cmd_enable,
+    input logic [ 7:0] cfg_port_mode,
+    input logic [23:0] test_time_left_reg,
+    input logic [ 3:0] port_soft_reset
+);
+
+  `include "nbk_defs.vh"
+
+  localparam int ACTION_CLEAR_BIT = 4;
+  localparam int PROBE_ALL_BIT = 5;
+  localparam int ROUTE_HOLD_BIT = 8;
+  localparam int PAYLOAD_LO = NBK_PKT_CRC_HI + 1;
+
+  wire        cmd_fire = s_cmd_valid && s_cmd_ready;
+  wire        reply_pop = m_reply_valid && m_reply_ready;
+  wire [ 7:0] cmd_addr = s_cmd_data[NBK_CMD_ADDR_HI:NBK_CMD_ADDR_LO];
+  wire [31:0] cmd_wdata = s_cmd_data[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO];
+  wire        cmd_write = s_cmd_data[NBK_CMD_WRITE];
+
+  // Streams
+  assert property (@(posedge clk) disable iff (rst)
+      m_reply_valid && !m_reply_ready |=> m_reply_valid &&
+      $stable(
+      {m_reply_payload, m_reply_port_valid, m_reply_port, m_reply_hold_mark}
+  ))
+  else $error("nbk_config: reply changed while stalled");
+
+  assert property (@(posedge clk) disable iff (rst)
+      s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(
+      {s_cmd_data, s_cmd_port}
+  ))
+  else $error("nbk_config: command changed while stalled");
+
+  assert property (@(posedge clk) rst |=> !m_reply_valid)
+  else $error("nbk_config: reply valid in reset");
+
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {
+        s_cmd_ready,
+        m_reply_valid,
+        route_write,
+        probe_request,
+        probe_all_request,
+        clear_counters,
+        port_soft_reset,
+        cfg_cmd_enable,
+        cfg_port_mode
+      }
+  ))
+  else $error("nbk_config: control output unknown");
+
+  // One reply per command, in order
+  logic [7:0] address_queue[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      address_queue.delete();
+    end else begin
+      if (reply_pop) begin
+        assert (address_queue.size() != 0)
+        else $error("nbk_config: reply without a command");
+        if (address_queue.size() != 0) begin
+          assert (m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO] ==
+                  address_queue[0])
+          else
+            $error(
+                "nbk_config: reply address %h, expected %h",
+                m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO],
+                address_queue[0]
+            );
+          void'(address_queue.pop_front());
+        end
+      end
+      if (cmd_fire) address_queue.push_back(cmd_addr);
+    end
+  end
+
+  // Pulses follow the write that caused them
+  assert property (@(posedge clk) disable iff (rst) route_write |-> $past(
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ROUTE
+  ))
+  else $error("nbk_config: route_write without a ROUTE write");
+
+  assert property (@(posedge clk) disable iff (rst)
+      (probe_request != 4'd0 || probe_all_request || clear_counters) |->
+      $past(
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION
+  ))
+  else $error("nbk_config: action pulse without an ACTION write");
+
+  assert property (@(posedge clk) disable iff (rst)
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION |=>
+      probe_request == $past(
+      cmd_wdata[3:0]
+  ) && probe_all_request == $past(
+      cmd_wdata[PROBE_ALL_BIT]
+  ) && clear_counters == $past(
+      cmd_wdata[ACTION_CLEAR_BIT]
+  ))
+  else $error("nbk_config: action pulses do not match the write");
+
+  // Hold mark only on a ROUTE reply that sets hold
+  assert property (@(posedge clk) disable iff (rst)
+      m_reply_valid && m_reply_hold_mark |->
+      m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO] == NBK_REG_ROUTE &&
+      m_reply_payload[NBK_REPLY_DATA_LO-PAYLOAD_LO+ROUTE_HOLD_BIT])
+  else $error("nbk_config: hold mark on a reply that does not set hold");
+
+  // Command enable follows the upstream port
+  assert property (@(posedge clk) disable iff (rst)
+      upstream_change && upstream_valid_reg && cfg_cmd_enable[upstream_old] |=>
+      cfg_cmd_enable[$past(
+      upstream_new
+  )])
+  else $error("nbk_config: command enable did not move to the new upstream port");
+
+  // Test modes only while the test time runs
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_port_mode != 8'd0 |-> test_time_left_reg != 24'd0)
+  else $error("nbk_config: test mode with no test time left");
+
+  // Soft link resets last exactly the specified time
+  for (genvar port = 0; port < NBK_NUM_PORTS; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (rst) $rose(
+        port_soft_reset[port]
+    ) |-> port_soft_reset[port] [* NBK_LINK_RESET_CYCLES])
+    else
+      $error(
+          "nbk_config: soft link reset of port %0d shorter than %0d cycles",
+          port,
+          NBK_LINK_RESET_CYCLES
+      );
+  end
+
+endmodule
+
+bind nbk_config nbk_config_checker u_config_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .s_cmd_valid       (s_cmd_valid),
+    .s_cmd_ready       (s_cmd_ready),
+    .s_cmd_data        (s_cmd_data),
+    .s_cmd_port        (s_cmd_port),
+    .m_reply_valid     (m_reply_valid),
+    .m_reply_ready     (m_reply_ready),
+    .m_reply_payload   (m_reply_payload),
+    .m_reply_port_valid(m_reply_port_valid),
+    .m_reply_port      (m_reply_port),
+    .m_reply_hold_mark (m_reply_hold_mark),
+    .upstream_change   (upstream_change),
+    .upstream_old      (upstream_old),
+    .upstream_new      (upstream_new),
+    .upstream_valid_reg(upstream_valid_reg),
+    .route_write       (route_write),
+    .probe_request     (probe_request),
+    .probe_all_request (probe_all_request),
+    .clear_counters    (clear_counters),
+    .cfg_cmd_enable    (cfg_cmd_enable),
+    .cfg_port_mode     (cfg_port_mode),
+    .test_time_left_reg(test_time_left_reg),
+    .port_soft_reset   (port_soft_reset)
+);

@@ -1,0 +1,171 @@
+// The channel controllers and the cross trigger between them. A channel's
+// cross trigger is the registered OR of the edges seen by every other
+// enabled channel in the cycle before, with that cycle's edge time. The
+// channel's own edge is left out so that a channel without the self source
+// does not record its own edge as a cross hit.
+module nbk_channel_array #(
+    parameter integer NUM_CHANNELS = 64
+) (
+    clk,
+    rst,
+    disc,
+    adc_start,
+    adc_done,
+    adc_code,
+    ch_enable,
+    src_self,
+    src_cross,
+    src_periodic,
+    src_inject,
+    inj_mask,
+    inj_code,
+    samples,
+    holdoff,
+    conv_timeout,
+    horizon,
+    now,
+    edge_time,
+    edge_epoch,
+    force_fire,
+    force_time,
+    force_epoch,
+    inject_fire,
+    inject_time,
+    inject_epoch,
+    m_head_valid,
+    m_head_ready,
+    m_head_data,
+    hit_event,
+    drop_event,
+    timeout_event,
+    late_done_event,
+    run_saturated_event
+);
+
+  `include "nbk_defs.vh"
+
+  input wire clk;
+  input wire rst;
+
+  // Front end
+  input wire [NUM_CHANNELS-1:0] disc;
+  output wire [NUM_CHANNELS-1:0] adc_start;
+  input wire [NUM_CHANNELS-1:0] adc_done;
+  input wire [NUM_CHANNELS*NBK_CODE_W-1:0] adc_code;
+
+  // Configuration
+  input wire [NUM_CHANNELS-1:0] ch_enable;
+  input wire src_self;
+  input wire src_cross;
+  input wire src_periodic;
+  input wire src_inject;
+  input wire [NUM_CHANNELS-1:0] inj_mask;
+  input wire [NBK_CODE_W-1:0] inj_code;
+  input wire [NBK_SAMPLE_W-1:0] samples;
+  input wire [7:0] holdoff;
+  input wire [7:0] conv_timeout;
+  input wire [NBK_H_W-1:0] horizon;
+
+  // Time
+  input wire [NBK_TIME_W-1:0] now;
+  input wire [NBK_TIME_W-1:0] edge_time;
+  input wire [NBK_EPOCH_W-1:0] edge_epoch;
+  input wire force_fire;
+  input wire [NBK_TIME_W-1:0] force_time;
+  input wire [NBK_EPOCH_W-1:0] force_epoch;
+  input wire inject_fire;
+  input wire [NBK_TIME_W-1:0] inject_time;
+  input wire [NBK_EPOCH_W-1:0] inject_epoch;
+
+  // FIFO heads to the merge
+  output wire [NUM_CHANNELS-1:0] m_head_valid;
+  input wire [NUM_CHANNELS-1:0] m_head_ready;
+  output wire [NUM_CHANNELS*NBK_ENT_W-1:0] m_head_data;
+
+  // Events
+  output wire [NUM_CHANNELS-1:0] hit_event;
+  output wire [NUM_CHANNELS-1:0] drop_event;
+  output wire [NUM_CHANNELS-1:0] timeout_event;
+  output wire [NUM_CHANNELS-1:0] late_done_event;
+  output wire [NUM_CHANNELS-1:0] run_saturated_event;
+
+  wire    [NUM_CHANNELS-1:0] edge_seen;
+  reg     [NUM_CHANNELS-1:0] cross_fire_reg;
+  reg     [  NBK_TIME_W-1:0] cross_time_reg;
+  reg     [ NBK_EPOCH_W-1:0] cross_epoch_reg;
+
+  // Cross trigger: any edge, and a second edge below any edge
+  reg                        edge_any;
+  reg                        edge_two;
+  integer                    channel_index;
+
+  always @* begin
+    edge_any = 1'b0;
+    edge_two = 1'b0;
+    for (channel_index = 0; channel_index < NUM_CHANNELS; channel_index = channel_index + 1) begin
+      edge_two = edge_two || (edge_any && edge_seen[channel_index]);
+      edge_any = edge_any || edge_seen[channel_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cross_fire_reg  <= {NUM_CHANNELS{1'b0}};
+      cross_time_reg  <= {NBK_TIME_W{1'b0}};
+      cross_epoch_reg <= {NBK_EPOCH_W{1'b0}};
+    end else begin
+      cross_fire_reg  <= {NUM_CHANNELS{edge_two}} | ({NUM_CHANNELS{edge_any}} & ~edge_seen);
+      cross_time_reg  <= edge_time;
+      cross_epoch_reg <= edge_epoch;
+    end
+  end
+
+  // Channels
+  genvar channel;
+  generate
+    for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_channel
+      nbk_channel #(
+          .CHANNEL(channel)
+      ) u_channel (
+          .clk                (clk),
+          .rst                (rst),
+          .disc               (disc[channel]),
+          .adc_start          (adc_start[channel]),
+          .adc_done           (adc_done[channel]),
+          .adc_code           (adc_code[NBK_CODE_W*channel+:NBK_CODE_W]),
+          .enable             (ch_enable[channel]),
+          .src_self           (src_self),
+          .src_cross          (src_cross),
+          .src_periodic       (src_periodic),
+          .inject_enable      (src_inject && inj_mask[channel]),
+          .samples            (samples),
+          .holdoff            (holdoff),
+          .conv_timeout       (conv_timeout),
+          .horizon            (horizon),
+          .now                (now),
+          .edge_time          (edge_time),
+          .edge_epoch         (edge_epoch),
+          .cross_fire         (cross_fire_reg[channel]),
+          .cross_time         (cross_time_reg),
+          .cross_epoch        (cross_epoch_reg),
+          .force_fire         (force_fire),
+          .force_time         (force_time),
+          .force_epoch        (force_epoch),
+          .inject_fire        (inject_fire),
+          .inject_time        (inject_time),
+          .inject_epoch       (inject_epoch),
+          .inject_code        (inj_code),
+          .edge_seen          (edge_seen[channel]),
+          .m_head_valid       (m_head_valid[channel]),
+          .m_head_ready       (m_head_ready[channel]),
+          .m_head_data        (m_head_data[NBK_ENT_W*channel+:NBK_ENT_W]),
+          .hit_event          (hit_event[channel]),
+          .drop_event         (drop_event[channel]),
+          .timeout_event      (timeout_event[channel]),
+          .late_done_event    (late_done_event[channel]),
+          .run_saturated_event(run_saturated_event[channel])
+      );
+    end
+  endgenerate
+
+endmodule

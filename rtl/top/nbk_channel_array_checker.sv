@@ -1,0 +1,55 @@
+// Assertions for the cross trigger of nbk_channel_array
+module nbk_channel_array_checker #(
+    parameter int NUM_CHANNELS = 64
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [NUM_CHANNELS-1:0] edge_seen,
+    input logic [NUM_CHANNELS-1:0] cross_fire_reg,
+    input logic [            31:0] cross_time_reg,
+    input logic [             1:0] cross_epoch_reg,
+    input logic [            31:0] edge_time,
+    input logic [             1:0] edge_epoch
+);
+
+  // Expected trigger, registered like the trigger itself. Comparing against
+  // a register rather than $past of the combinational edge_seen keeps the
+  // check independent of how the simulator samples that net.
+  logic [NUM_CHANNELS-1:0] expected_fire_reg;
+  logic [            31:0] expected_time_reg;
+  logic [             1:0] expected_epoch_reg;
+  logic                    check_reg;
+
+  always @(posedge clk) begin
+    check_reg          <= !rst;
+    expected_time_reg  <= edge_time;
+    expected_epoch_reg <= edge_epoch;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      expected_fire_reg[channel] <= |(edge_seen & ~(NUM_CHANNELS'(1) << channel));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !check_reg)
+      cross_fire_reg == expected_fire_reg)
+  else
+    $error("nbk_channel_array: cross trigger %h, expected %h", cross_fire_reg, expected_fire_reg);
+
+  assert property (@(posedge clk) disable iff (rst || !check_reg)
+      |cross_fire_reg |-> cross_time_reg == expected_time_reg &&
+      cross_epoch_reg == expected_epoch_reg)
+  else $error("nbk_channel_array: cross trigger stamp is not the edge time of the cycle before");
+
+endmodule
+
+bind nbk_channel_array nbk_channel_array_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_channel_array_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .edge_seen      (edge_seen),
+    .cross_fire_reg (cross_fire_reg),
+    .cross_time_reg (cross_time_reg),
+    .cross_epoch_reg(cross_epoch_reg),
+    .edge_time      (edge_time),
+    .edge_epoch     (edge_epoch)
+);
