@@ -930,11 +930,20 @@ hold and a full reply path would stall the command queue.
 
 The controller's procedure for an ordered route change of chip *C*:
 
-#. Set hold on *C* and wait for the reply.
-#. If *C*'s new parent is *C*'s old child, first move that child away by this
-   same procedure.
+#. If *C*'s new parent is *C*'s old child, first move that child away by
+   this same procedure. Hold on *C* must not be set before, because the
+   child's hold reply would then wait in *C* for ever.
+#. Make sure that no chip's failover mask holds the port of its own child. In
+   particular, before moving *C* under *P*, write *P*'s ``ROUTE`` with a mask
+   without the port toward *C* (and hold 0, which keeps *P*'s upstream port).
+   Otherwise a later failover could make a loop.
+#. Set hold on *C* and wait for the reply. A hold write carries the current
+   failover mask and does not move the chip.
 #. Write the new ``COMMAND_MASK`` of the new parent, then ``ROUTE`` of *C*
    with the new mask and hold 0.
+
+Packets that the chip forwards from its children may still leave before the
+hold reply. The hold stops only the chip's own upstream port.
 
 Failover
 ~~~~~~~~
@@ -945,9 +954,20 @@ port of the failover mask in ascending order (wrapping), enters hold at once
 and sends an error report of class FAILOVER on the new port, which passes the
 hold. If no other port of the mask is locked, the chip waits in hold until
 one is. It also sends a flush marker as its last packet on the old port,
-where the transmitter still works. The controller clears hold once it has
-seen the flush marker, or has read the old parent's ``FIFO_LEVEL`` for this
-port as zero. Packets lost with a dead link are counted, not recovered.
+where the transmitter still works. The flush marker and the FAILOVER report take different paths and can
+arrive in either order. The controller clears hold once it has seen both,
+or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
+this port as zero. The second way is safe because a start-of-packet on the
+old line is decoded within 65 cycles of its commit, while the report needs at
+least 360 cycles for its first hop. A flush marker that has not started when
+a ``ROUTE`` write clears hold is dropped, and the controller discards a late
+flush marker of a failover whose hold it has already cleared (its port
+fields identify it). Packets lost with a dead link are counted, not
+recovered.
+
+An upstream packet is bound to a port only when it starts on the line. A
+packet that waits (for XON, or behind a started K-group) when the upstream
+port changes goes to the new port.
 
 Bootstrap
 ~~~~~~~~~
