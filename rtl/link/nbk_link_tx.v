@@ -91,6 +91,7 @@ module nbk_link_tx #(
   reg [NBK_PACKET_W-1:0] hold_data_reg;
   reg [NBK_KIND_W-1:0] hold_kind_reg;
   reg packet_open_reg;
+  reg packet_on_line_reg;
   reg [2:0] packet_count_reg;
   reg [NBK_PACKET_W-1:0] packet_data_reg;
 
@@ -372,9 +373,15 @@ module nbk_link_tx #(
       hold_data_reg    <= {NBK_PACKET_W{1'b0}};
       hold_kind_reg    <= NBK_KIND_CTRL;
       packet_open_reg  <= 1'b0;
+      packet_on_line_reg <= 1'b0;
       packet_count_reg <= 3'd0;
       packet_data_reg  <= {NBK_PACKET_W{1'b0}};
     end else begin
+      // The last data character is still on the line after the packet closes
+      if (boundary) begin
+        packet_on_line_reg <= pick_sop || pick_packet;
+      end
+
       if (s_pkt_valid && s_pkt_ready) begin
         hold_valid_reg <= 1'b1;
         hold_data_reg  <= s_pkt_data;
@@ -467,6 +474,6 @@ module nbk_link_tx #(
   assign probe_commit_time  = probe_commit_time_reg;
   assign pkt_sent_event     = pkt_sent_reg;
   assign kchar_sent_event   = kchar_sent_reg;
-  assign xoff_wait          = hold_valid_reg && far_xoff && !packet_open_reg && !test_mode;
+  assign xoff_wait = hold_valid_reg && far_xoff && !packet_open_reg && !packet_on_line_reg && !test_mode;
 
 endmodule

@@ -1,0 +1,774 @@
+// Link unit tests, included in nbk_link_tb
+
+  localparam int FLIP_CLASSES = 3;
+  localparam int STIM_OFFSET = 20;  // stimulus changes in the middle of a character
+
+  string test_name;
+  bit traffic_a = 0, traffic_b = 0;
+  int group_period_a = 0, group_period_b = 0;
+  bit bad_crc_packets = 0;
+  bit flips_on = 0;
+  int flip_tally[FLIP_CLASSES];
+  longint probe_commit_cycle_a;
+  bit [15:0] probe_commit_res_a;
+
+  always @(posedge clk) begin
+    if (probe_commit_valid_a) begin
+      probe_commit_cycle_a <= cycle;
+      probe_commit_res_a <= probe_commit_time_a;
+    end
+  end
+
+  task automatic tick(int count = 1);
+    repeat (count) @(posedge clk);
+    #100ps;
+  endtask
+
+  task automatic wait_for(string what, int limit, ref logic signal, input logic value);
+    int waited = 0;
+    while (signal !== value) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        `NBK_ERROR($sformatf("%s not seen within %0d cycles", what, limit));
+        return;
+      end
+    end
+  endtask
+
+  // Wait for the middle of a character of transmitter A or B
+  task automatic mid_char(bit side_b);
+    longint first = side_b ? u_txmon_b.first_commit : u_txmon_a.first_commit;
+    do tick(); while ((cycle - first) % NBK_CLOCKS_PER_CHAR != STIM_OFFSET);
+  endtask
+
+  function automatic bit [63:0] random_packet(bit [1:0] kind, bit good_crc);
+    bit [63:0] data = {$urandom, $urandom};
+    data[7:0] = packet_crc(kind, data);
+    if (!good_crc) data[7:0] = data[7:0] ^ 8'(1 + $urandom_range(254));
+    return data;
+  endfunction
+
+  function automatic bit [1:0] random_kind();
+    return 2'($urandom_range(2));
+  endfunction
+
+  task automatic random_group(bit side_b);
+    int choice = $urandom_range(4);
+    bit [15:0] age = $urandom_range(3) == 0 ? 16'hFFF0 + 16'($urandom_range(15)) :
+        16'($urandom_range(4000));
+    bit [15:0] arrival = res_time - 16'($urandom_range(600));
+    bit [6:0] id = 7'($urandom);
+    case (choice)
+      0: if (side_b) u_drv_b.request_sync(age, arrival, id); else u_drv_a.request_sync(age, arrival, id);
+      1: if (side_b) u_drv_b.request_trig(age, arrival, id); else u_drv_a.request_trig(age, arrival, id);
+      2: if (side_b) u_drv_b.request_reply(arrival, id); else u_drv_a.request_reply(arrival, id);
+      3: if (side_b) u_drv_b.request_probe(); else u_drv_a.request_probe();
+      default: if (side_b) u_drv_b.request_probe_all(); else u_drv_a.request_probe_all();
+    endcase
+  endtask
+
+  // Background traffic: packets kept queued, K-groups now and then
+  always @(posedge clk) begin
+    if (traffic_a && u_drv_a.pending_packets() < 2) begin
+      automatic bit [1:0] kind = random_kind();
+      u_drv_a.send_packet(random_packet(kind, !bad_crc_packets || $urandom_range(9) != 0), kind);
+    end
+    if (traffic_b && u_drv_b.pending_packets() < 2) begin
+      automatic bit [1:0] kind = random_kind();
+      u_drv_b.send_packet(random_packet(kind, !bad_crc_packets || $urandom_range(9) != 0), kind);
+    end
+    if (traffic_a && group_period_a > 0 && $urandom_range(group_period_a - 1) == 0) random_group(0);
+    if (traffic_b && group_period_b > 0 && $urandom_range(group_period_b - 1) == 0) random_group(1);
+  end
+
+  // Placed bit flips on the line from A, chosen on the predicted character
+  int chars_since_flip = 0;
+  always @(u_txmon_a.predicted) begin
+    chars_since_flip++;
+    if (flips_on && u_txmon_a.pred_ok && chars_since_flip >= 6 && $urandom_range(3) == 0) begin
+      automatic int flip_class = $urandom_range(FLIP_CLASSES - 1);
+      int position;
+      if (u_txmon_a.pred_late.k && flip_class == FLIP_SUBSTITUTE) flip_class = FLIP_CODE;
+      position = pick_flip(u_txmon_a.last_code, u_txmon_a.pred_code, u_txmon_a.pred_rd, flip_class,
+                           $urandom_range(3));
+      if (position >= 0) begin
+        u_path_ab.flip_cell(u_txmon_a.pred_commit + NBK_CLOCKS_PER_BIT * position);
+        flip_tally[flip_class]++;
+        chars_since_flip = 0;
+      end
+    end
+  end
+
+  task automatic reset_all();
+    tx_rst_a = 1;
+    rx_rst_a = 1;
+    tx_rst_b = 1;
+    rx_rst_b = 1;
+    tick(16);
+    tx_rst_a = 0;
+    rx_rst_a = 0;
+    tx_rst_b = 0;
+    rx_rst_b = 0;
+  endtask
+
+  task automatic mark_all();
+    u_path_ab.mark_counts();
+    u_path_ba.mark_counts();
+    u_txmon_a.mark_stats();
+    u_txmon_b.mark_stats();
+  endtask
+
+  task automatic bring_up();
+    reset_all();
+    wait_for("lock of receiver B", 3000, locked_b, 1'b1);
+    wait_for("lock of receiver A", 3000, locked_a, 1'b1);
+    tick(200);
+    mark_all();
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    traffic_a = 0;
+    traffic_b = 0;
+    while (u_drv_a.busy() || u_drv_b.busy() || u_txmon_a.packet_active ||
+           u_txmon_b.packet_active) begin
+      tick();
+      if (++waited > 20000) begin
+        `NBK_ERROR("traffic does not drain");
+        break;
+      end
+    end
+    tick(800);
+  endtask
+
+  task automatic check_all(string label);
+    u_path_ab.check_counts(label);
+    u_path_ba.check_counts(label);
+  endtask
+
+  // K-characters sent by a transmitter at or after a commit edge, XON/XOFF
+  // after the first one left out
+  function automatic string k_order(bit side_b, longint from);
+    string text = "";
+    bit fc_seen = 0;
+    if (side_b) begin
+      foreach (u_txmon_b.sent_log[i]) begin
+        if (u_txmon_b.sent_log[i].commit < from || !u_txmon_b.sent_log[i].k) continue;
+        if (u_txmon_b.sent_log[i].value == NBK_K_IDLE) continue;
+        if (u_txmon_b.sent_log[i].value inside {NBK_K_XON, NBK_K_XOFF}) begin
+          if (fc_seen) continue;
+          fc_seen = 1;
+        end
+        text = {text, char_name(1, u_txmon_b.sent_log[i].value), " "};
+      end
+    end else begin
+      foreach (u_txmon_a.sent_log[i]) begin
+        if (u_txmon_a.sent_log[i].commit < from || !u_txmon_a.sent_log[i].k) continue;
+        if (u_txmon_a.sent_log[i].value == NBK_K_IDLE) continue;
+        if (u_txmon_a.sent_log[i].value inside {NBK_K_XON, NBK_K_XOFF}) begin
+          if (fc_seen) continue;
+          fc_seen = 1;
+        end
+        text = {text, char_name(1, u_txmon_a.sent_log[i].value), " "};
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic longint last_commit(bit side_b, bit [7:0] value, output bit [15:0] res);
+    res = 0;
+    if (side_b) begin
+      for (int i = u_txmon_b.sent_log.size() - 1; i >= 0; i--) begin
+        if (u_txmon_b.sent_log[i].k && u_txmon_b.sent_log[i].value == value) begin
+          res = u_txmon_b.sent_log[i].commit_res;
+          return u_txmon_b.sent_log[i].commit;
+        end
+      end
+    end else begin
+      for (int i = u_txmon_a.sent_log.size() - 1; i >= 0; i--) begin
+        if (u_txmon_a.sent_log[i].k && u_txmon_a.sent_log[i].value == value) begin
+          res = u_txmon_a.sent_log[i].commit_res;
+          return u_txmon_a.sent_log[i].commit;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Packets and priority
+
+  task automatic test_packets();
+    string order, wanted;
+    longint from;
+    bring_up();
+
+    // Every kind due at one boundary leaves in priority order
+    for (int round = 0; round < 4; round++) begin
+      automatic bit [1:0] kind = random_kind();
+      drain();
+      mid_char(0);
+      from = cycle + NBK_CLOCKS_PER_CHAR - STIM_OFFSET;
+      local_xoff_a = !local_xoff_a;
+      u_drv_a.request_sync(16'($urandom_range(900)), res_time - 16'd50, 7'($urandom));
+      u_drv_a.request_trig(16'($urandom_range(900)), res_time - 16'd70, 7'($urandom));
+      u_drv_a.request_reply(res_time - 16'd90, 7'($urandom));
+      u_drv_a.request_probe();
+      u_drv_a.request_probe_all();
+      u_drv_a.send_packet(random_packet(kind, 1), kind);
+      drain();
+      order = k_order(0, from);
+      wanted = {"SYNC TRIG ", local_xoff_a ? "XOFF" : "XON", " PROBE_REPLY PROBE PROBE_ALL ",
+                char_name(1, sop_code(kind)), " "};
+      `NBK_CHECK(order == wanted, $sformatf("priority order '%s', expected '%s'", order, wanted));
+    end
+    local_xoff_a = 0;
+
+    // Packets both ways with K-groups inserted anywhere
+    bad_crc_packets = 1;
+    group_period_a = 400;
+    group_period_b = 700;
+    traffic_a = 1;
+    traffic_b = 1;
+    for (int i = 0; i < 40; i++) begin
+      tick(1200 + $urandom_range(600));
+      if ($urandom_range(5) == 0) begin
+        mid_char(1);
+        local_xoff_b = 1;
+        tick(400 + $urandom_range(800));
+        mid_char(1);
+        local_xoff_b = 0;
+      end
+      if ($urandom_range(4) == 0) begin
+        mid_char(0);
+        local_resend_a = 1;
+        tick();
+        local_resend_a = 0;
+      end
+    end
+    drain();
+    check_all("packets");
+    $display("link_packets: A sent %0d packets, %0d K-groups, %0d inside a packet; B sent %0d packets",
+             u_txmon_a.stat_sop, u_txmon_a.stat_kgroups, u_txmon_a.stat_mid_packet,
+             u_txmon_b.stat_sop);
+    `NBK_CHECK(u_txmon_a.stat_mid_packet >= 20, "too few K-groups inside packets");
+    `NBK_CHECK(u_path_ab.exp_crc_bad > 0, "no packet with a bad CRC was sent");
+    foreach (u_txmon_a.kinds_sent[value]) begin
+      $display("  A sent %0d x %s", u_txmon_a.kinds_sent[value], char_name(1, value));
+    end
+  endtask
+
+  // Arrival edge minus commit edge for every delay and three phases
+
+  task automatic test_arrival();
+    int unsigned phases[3] = '{1300, 7000, 14200};
+    bit [7:0] kinds[4] = '{NBK_K_SYNC, NBK_K_TRIG, NBK_K_PROBE_REPLY, NBK_K_PROBE};
+    int measured = 0;
+    bring_up();
+    for (int delay = 0; delay <= 12; delay++) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        rx_rst_b = 1;
+        tick(4);
+        u_path_ab.set_line(delay, phases[phase]);
+        tick(8 + $urandom_range(39));
+
+        // No character may start within three bits before the release, where sampling is not defined
+        while ((cycle + 1 - u_txmon_a.first_commit - delay - 1) % NBK_CLOCKS_PER_CHAR < 12 ||
+               (cycle + 1 - u_txmon_a.first_commit - delay - 1) % NBK_CLOCKS_PER_CHAR > 35) tick();
+        rx_rst_b = 0;
+        $display("link_arrival: delay %0d, phase %0d ps, receiver B out of reset from edge %0d", delay,
+                 phases[phase], cycle + 1);
+        wait_for("lock after a delay change", 3000, locked_b, 1'b1);
+        tick(100);
+        foreach (kinds[i]) begin
+          int logged = u_path_ab.kg_log.size();
+          int waited = 0;
+          bit [15:0] commit_res;
+          longint commit;
+          case (kinds[i])
+            NBK_K_SYNC: u_drv_a.request_sync(16'($urandom_range(999)), res_time - 16'd30, 7'(i));
+            NBK_K_TRIG: u_drv_a.request_trig(16'($urandom_range(999)), res_time - 16'd30, 7'(i));
+            NBK_K_PROBE_REPLY: u_drv_a.request_reply(res_time - 16'd30, 7'(i));
+            default: u_drv_a.request_probe();
+          endcase
+          while (u_path_ab.kg_log.size() == logged && waited < 1000) begin
+            tick();
+            waited++;
+          end
+          if (u_path_ab.kg_log.size() == logged) begin
+            `NBK_ERROR($sformatf("no %s reported at delay %0d", char_name(1, kinds[i]), delay));
+            continue;
+          end
+          if (kinds[i] == NBK_K_PROBE) commit_res = probe_commit_res_a;
+          else commit = last_commit(0, kinds[i], commit_res);
+          `NBK_CHECK_EQ(16'(u_path_ab.kg_log[logged].arrival - commit_res), 16'(delay + 1),
+                        $sformatf("%s arrival minus commit, line delay %0d cycles, phase %0d ps",
+                                  char_name(1, kinds[i]), delay, phases[phase]));
+          `NBK_CHECK_EQ(u_path_ab.kg_log[logged].drift, 8'd0, "drift on a steady line");
+          measured++;
+        end
+      end
+    end
+    $display("link_arrival: %0d arrival edges measured", measured);
+  endtask
+
+  // Drift counter following one-cycle delay steps
+
+  task automatic request_one(bit [7:0] value);
+    case (value)
+      NBK_K_SYNC: u_drv_a.request_sync(16'($urandom_range(999)), res_time - 16'd40, 7'($urandom));
+      NBK_K_TRIG: u_drv_a.request_trig(16'($urandom_range(999)), res_time - 16'd40, 7'($urandom));
+      NBK_K_PROBE_REPLY: u_drv_a.request_reply(res_time - 16'd40, 7'($urandom));
+      default: u_drv_a.request_probe();
+    endcase
+  endtask
+
+  task automatic settle_and_probe();
+    tick(300);
+    `NBK_CHECK_EQ(drift_b, u_path_ab.drift_at(cycle), "drift counter after the picker settled");
+    request_one(NBK_K_TRIG);
+    request_one(NBK_K_PROBE);
+    request_one(NBK_K_SYNC);
+    tick(700);
+  endtask
+
+  task automatic test_drift();
+    int steps[12] = '{1, 1, -1, -1, -1, 1, 1, 1, 1, 1, -1, -1};
+    bit [7:0] group_kinds[3] = '{NBK_K_TRIG, NBK_K_PROBE_REPLY, NBK_K_SYNC};
+    u_path_ab.set_line(5, 6000);
+    bring_up();
+    traffic_b = 1;
+
+    // Steps on a quiet line from A
+    foreach (steps[i]) begin
+      mid_char(0);
+      u_path_ab.step_delay(steps[i]);
+      settle_and_probe();
+    end
+
+    // A step between a K-character's arrival and its field check
+    for (int round = 0; round < 6; round++) begin
+      bit [7:0] value = group_kinds[round % 3];
+      int step = round < 3 ? 1 : -1;
+      longint commit;
+      request_one(value);
+      do @(u_txmon_a.predicted); while (!(u_txmon_a.pred_late.k &&
+                                          u_txmon_a.pred_late.value == value));
+      commit = u_txmon_a.pred_commit;
+      while (cycle < commit + u_path_ab.delay_cycles + 1 + 60 + 20 * round) tick();
+      u_path_ab.step_delay(step);
+      settle_and_probe();
+    end
+
+    // A step between a probe and a sync, and between a K-character's commit and its arrival
+    for (int round = 0; round < 4; round++) begin
+      request_one(NBK_K_PROBE);
+      tick(120);
+      u_path_ab.step_delay(round % 2 == 0 ? 1 : -1);
+      request_one(NBK_K_SYNC);
+      do @(u_txmon_a.predicted); while (!(u_txmon_a.pred_late.k &&
+                                          u_txmon_a.pred_late.value == NBK_K_SYNC));
+      tick(2);
+      u_path_ab.step_delay(round % 2 == 0 ? 1 : -1);
+      settle_and_probe();
+    end
+    drain();
+    check_all("drift");
+    $display("link_drift: receiver B drift %0d, %0d K-groups checked", $signed(drift_b),
+             u_path_ab.kg_log.size());
+  endtask
+
+  // Flow control
+
+  task automatic xoff_rise_bound(string what, longint from, int bound, bit value);
+    int waited = 0;
+    while (far_xoff_a !== value && waited <= bound) begin
+      tick();
+      waited++;
+    end
+    `NBK_CHECK(far_xoff_a === value, $sformatf("%s: far_xoff of A not %0d within %0d cycles", what,
+                                               value, bound));
+    $display("%s: far_xoff of A is %0d after %0d cycles", what, value, cycle - from);
+  endtask
+
+  task automatic test_xoff();
+    int bound_char = NBK_CLOCKS_PER_CHAR + 13 + 52;
+    int sop_before, groups_before, position;
+    longint start, flipped_commit;
+    u_path_ba.set_line(7, 3000);
+    u_path_ab.set_line(3, 9000);
+    bring_up();
+
+    // XOFF from B stops A at a packet boundary, K-groups go on
+    traffic_a = 1;
+    for (int episode = 0; episode < 6; episode++) begin
+      tick(300 + $urandom_range(500));
+      mid_char(1);
+      local_xoff_b = 1;
+      start = cycle;
+      xoff_rise_bound("XOFF", start, bound_char, 1);
+      tick(NBK_CLOCKS_PER_PACKET + 100);
+      sop_before = u_txmon_a.stat_sop;
+      groups_before = u_txmon_a.stat_kgroups;
+      `NBK_CHECK(xoff_wait_a === 1'b1, "xoff_wait of A while held");
+      request_one(NBK_K_TRIG);
+      request_one(NBK_K_SYNC);
+      request_one(NBK_K_PROBE);
+      tick(800);
+      `NBK_CHECK_EQ(u_txmon_a.stat_sop, sop_before, "packets started by A under XOFF");
+      `NBK_CHECK_EQ(u_txmon_a.stat_kgroups, groups_before + 3, "K-groups sent by A under XOFF");
+      mid_char(1);
+      local_xoff_b = 0;
+      start = cycle;
+      xoff_rise_bound("XON", start, bound_char, 0);
+      tick(500);
+      `NBK_CHECK(u_txmon_a.stat_sop > sop_before, "A resumes after XON");
+    end
+
+    // A flipped XOFF, recovered by the resend
+    mid_char(1);
+    local_xoff_b = 1;
+    do @(u_txmon_b.predicted); while (!u_txmon_b.pred_ok || u_txmon_b.pred_late.value != NBK_K_XOFF);
+    position = pick_flip(u_txmon_b.last_code, u_txmon_b.pred_code, u_txmon_b.pred_rd, FLIP_CODE, 1);
+    `NBK_CHECK(position >= 0, "a code-error flip for XOFF");
+    u_path_ba.flip_cell(u_txmon_b.pred_commit + NBK_CLOCKS_PER_BIT * position);
+    tick(600);
+    `NBK_CHECK(far_xoff_a === 1'b0, "a flipped XOFF must not set far_xoff");
+    mid_char(1);
+    local_resend_b = 1;
+    tick();
+    local_resend_b = 0;
+    start = cycle;
+    xoff_rise_bound("XOFF resent", start, bound_char, 1);
+
+    // A flipped XON, recovered by the refresh 128 characters later
+    tick(400);
+    mid_char(1);
+    local_xoff_b = 0;
+    do @(u_txmon_b.predicted); while (!u_txmon_b.pred_ok || u_txmon_b.pred_late.value != NBK_K_XON);
+    position = pick_flip(u_txmon_b.last_code, u_txmon_b.pred_code, u_txmon_b.pred_rd, FLIP_CODE, 2);
+    `NBK_CHECK(position >= 0, "a code-error flip for XON");
+    flipped_commit = u_txmon_b.pred_commit;
+    u_path_ba.flip_cell(flipped_commit + NBK_CLOCKS_PER_BIT * position);
+    while (cycle < flipped_commit + NBK_FC_REFRESH_CHARS * NBK_CLOCKS_PER_CHAR) begin
+      tick();
+      if (far_xoff_a !== 1'b1) begin
+        `NBK_ERROR($sformatf("far_xoff of A clears %0d cycles after a flipped XON, logged the refresh",
+                             cycle - flipped_commit));
+        break;
+      end
+    end
+    xoff_rise_bound("XON refresh", flipped_commit, 13 + 52, 0);
+
+    // Seven back-to-back TRIGs carry XOFF in their fields logged the XOFF character
+    tick(600);
+    mid_char(1);
+    for (int i = 0; i < 7; i++) u_drv_b.request_trig(16'(100 + i), res_time, 7'(i));
+    do @(u_txmon_b.predicted); while (!(u_txmon_b.pred_late.k &&
+                                        u_txmon_b.pred_late.value == NBK_K_TRIG));
+    start = u_txmon_b.pred_commit;
+    while (cycle < start + 100) tick();
+    local_xoff_b = 1;
+    xoff_rise_bound("XOFF in TRIG fields", cycle, 40 + 200 + 13 + 212, 1);
+    begin
+      bit [15:0] res;
+      longint xoff_commit;
+      tick(1400);
+      xoff_commit = last_commit(1, NBK_K_XOFF, res);
+      `NBK_CHECK(xoff_commit > start + 6 * 5 * NBK_CLOCKS_PER_CHAR, $sformatf(
+                 "XOFF character at edge %0d, the seventh TRIG starts at %0d", xoff_commit,
+                 start + 6 * 5 * NBK_CLOCKS_PER_CHAR));
+    end
+    mid_char(1);
+    local_xoff_b = 0;
+    drain();
+    check_all("xoff");
+  endtask
+
+  // Placed errors: flips on the line from A, then a scripted stream
+
+  task automatic gen_data(int count, int flip_class = -1);
+    for (int i = 0; i < count; i++) u_gen_ab.send(0, 8'($urandom), flip_class, 1);
+  endtask
+
+  task automatic gen_packet(bit [1:0] kind, int data_chars);
+    bit [63:0] data = random_packet(kind, 1);
+    u_gen_ab.send(1, sop_code(kind));
+    for (int i = 0; i < data_chars; i++) u_gen_ab.send(0, data[63-8*i-:8]);
+  endtask
+
+  task automatic gen_wait();
+    while (!u_gen_ab.idle()) tick();
+    tick(400);
+  endtask
+
+  task automatic switch_to_generator();
+    longint first;
+    rx_rst_b = 1;
+    tick(4);
+    gen_select_ab = 1;
+    first = cycle + 8;
+    while (first % NBK_CLOCKS_PER_BIT != grid_phase_a) first++;
+    u_gen_ab.start(first);
+    tick(16);
+    rx_rst_b = 0;
+  endtask
+
+  task automatic test_errors();
+    bit [63:0] data;
+    lock_errors_b = 8'd255;
+    u_path_ab.set_line(9, 4000);
+    bring_up();
+
+    // Flips on live traffic
+    group_period_a = 1200;
+    traffic_a = 1;
+    traffic_b = 1;
+    flips_on = 1;
+    tick(90000);
+    flips_on = 0;
+    drain();
+    check_all("flips");
+    $display("link_errors: flips placed %0d substitute, %0d disparity, %0d code",
+             flip_tally[FLIP_SUBSTITUTE], flip_tally[FLIP_DISPARITY], flip_tally[FLIP_CODE]);
+    `NBK_CHECK(u_path_ab.exp_code >= 20 && u_path_ab.exp_disp >= 20 && u_path_ab.exp_crc_bad >= 10 &&
+               u_path_ab.exp_field >= 3 && u_path_ab.exp_abort >= 10,
+               "too few errors of some class were placed");
+
+    // Scripted aborts and field errors
+    switch_to_generator();
+    wait_for("lock on the generator", 3000, locked_b, 1'b1);
+    tick(100);
+    u_path_ab.mark_counts();
+    gen_packet(NBK_KIND_CTRL, 3);  // cut by a start-of-packet
+    gen_packet(NBK_KIND_HIT, 8);
+    gen_packet(NBK_KIND_TAG, 5);  // cut by an idle
+    u_gen_ab.send(1, NBK_K_IDLE);
+    gen_packet(NBK_KIND_CTRL, 4);  // cut by a code error
+    gen_data(1, FLIP_CODE);
+    gen_data(3);
+    gen_packet(NBK_KIND_HIT, 2);  // cut by K28.7
+    u_gen_ab.send(1, 8'hFC);
+    gen_data(1);
+    data = random_packet(NBK_KIND_TAG, 1);  // code error in a field inside a packet
+    u_gen_ab.send(1, NBK_K_SOP_TAG);
+    for (int i = 0; i < 3; i++) u_gen_ab.send(0, data[63-8*i-:8]);
+    u_gen_ab.send(1, NBK_K_TRIG);
+    u_gen_ab.send(0, 8'h12);
+    u_gen_ab.send(0, 8'h34, FLIP_CODE, 1);
+    u_gen_ab.send(0, 8'h05);
+    u_gen_ab.send(0, 8'h00);
+    for (int i = 3; i < 8; i++) u_gen_ab.send(0, data[63-8*i-:8]);
+    gen_packet(NBK_KIND_CTRL, 2);  // K-character inside a field, then a start-of-packet
+    u_gen_ab.send(1, NBK_K_TRIG);
+    u_gen_ab.send(0, 8'h77);
+    gen_packet(NBK_KIND_CTRL, 8);
+    data = random_packet(NBK_KIND_HIT, 1);  // disparity error inside a packet
+    u_gen_ab.send(1, NBK_K_SOP_HIT);
+    for (int i = 0; i < 8; i++) u_gen_ab.send(0, data[63-8*i-:8], i == 4 ? FLIP_DISPARITY : -1);
+    gen_wait();
+    check_all("scripted");
+    `NBK_CHECK_EQ(u_path_ab.exp_abort, 5, "aborts in the script");
+    `NBK_CHECK_EQ(u_path_ab.exp_field, 2, "field errors in the script");
+  endtask
+
+  // Lock thresholds
+
+  task automatic lock_config(int commas, int errors, int window);
+    gen_wait();
+    lock_commas_b = 8'(commas);
+    lock_errors_b = 8'(errors);
+    lock_window_b = 16'(window);
+    tick(4);
+  endtask
+
+  task automatic errors_at(int count, int spacing, int flip_class = FLIP_CODE);
+    for (int i = 0; i < count; i++) begin
+      gen_data(1, flip_class);
+      gen_data(spacing - 1);
+    end
+  endtask
+
+  task automatic expect_locked(bit value, string what);
+    gen_wait();
+    `NBK_CHECK_EQ(locked_b, value, what);
+    `NBK_CHECK_EQ(u_path_ab.model_locked, value, {what, " (model)"});
+  endtask
+
+  task automatic gen_idles(int count);
+    for (int i = 0; i < count; i++) u_gen_ab.send(1, NBK_K_IDLE);
+  endtask
+
+  task automatic test_lock();
+    u_path_ab.set_line(6, 11000);
+    bring_up();
+    lock_config(3, 4, 16);
+
+    // D.21.5 between scripted characters, so that only the script has commas
+    u_gen_ab.filler_k = 0;
+    u_gen_ab.filler_value = 8'hB5;
+    switch_to_generator();
+
+    // Acquisition: three commas, a code or disparity error starts the count again
+    gen_data(12);
+    gen_idles(1);
+    gen_data(2);
+    gen_idles(1);
+    gen_data(1, FLIP_CODE);
+    gen_idles(2);
+    gen_data(1, FLIP_DISPARITY);
+    gen_idles(1);
+    gen_data(2);
+    gen_idles(1);
+    gen_data(3);
+    expect_locked(0, "locked after two commas");
+    gen_idles(1);
+    gen_data(6);
+    expect_locked(1, "locked after three commas");
+
+    // Loss: three errors in the window keep lock, four lose it
+    errors_at(3, 4);
+    gen_data(20);
+    expect_locked(1, "locked after three errors");
+    errors_at(4, 3);
+    gen_data(8);
+    expect_locked(0, "locked after four errors in 16 characters");
+    gen_idles(3);
+    gen_data(4);
+    expect_locked(1, "lock regained");
+    errors_at(4, 6);
+    gen_data(20);
+    expect_locked(1, "locked after four errors spread over two windows");
+    errors_at(4, 2, FLIP_DISPARITY);
+    gen_data(8);
+    expect_locked(0, "locked after four disparity errors");
+    gen_idles(3);
+    expect_locked(1, "lock regained");
+
+    // Window edge: errors at 0 and 7 of an 8-character window, then at 0 and 8
+    lock_config(3, 2, 8);
+    errors_at(2, 7);
+    gen_data(20);
+    expect_locked(0, "locked after two errors seven characters apart");
+    gen_idles(3);
+    expect_locked(1, "lock regained");
+    errors_at(2, 8);
+    gen_data(20);
+    expect_locked(1, "locked after two errors eight characters apart");
+
+    // Zero acts as one
+    lock_config(0, 0, 0);
+    rx_rst_b = 1;
+    tick(8);
+    rx_rst_b = 0;
+    gen_data(2);
+    gen_idles(1);
+    expect_locked(1, "lock on the first comma with commas 0");
+    errors_at(1, 4);
+    expect_locked(0, "locked after one error with errors 0");
+    lock_config(1, 2, 0);
+    gen_idles(1);
+    expect_locked(1, "lock on one comma with commas 1");
+    errors_at(2, 1);
+    gen_data(8);
+    expect_locked(1, "locked after two errors in a row with window 0");
+    $display("link_lock: receiver B lost lock %0d times", u_path_ab.exp_lost);
+    `NBK_CHECK_EQ(u_path_ab.seen_lost, u_path_ab.exp_lost, "lock losses");
+  endtask
+
+  // Soft link reset of port A in mid-traffic
+
+  task automatic test_reset();
+    longint start, first_commit, arrival;
+    int packets_before;
+    lock_commas_a = 8'd1;
+    u_path_ba.set_line(7, 5000);
+    u_path_ab.set_line(2, 12000);
+    bring_up();
+    traffic_a = 1;
+    group_period_a = 200;
+    for (int round = 0; round < 3; round++) begin
+      traffic_b = 0;
+      tick(1500 + $urandom_range(700));
+
+      // rst starts so that B's character arrives at A in the first cycle after it
+      // and A's bit grid keeps its phase
+      do tick(); while (!(u_txmon_a.packet_active && (cycle + NBK_LINK_RESET_CYCLES + 1 -
+          u_txmon_b.first_commit - u_path_ba.delay_cycles - 1) % NBK_CLOCKS_PER_CHAR == 0 &&
+          !u_drv_b.busy()));
+      u_drv_a.request_reply(res_time - 16'd20, 7'h11);
+      tx_rst_a = 1;
+      rx_rst_a = 1;
+      start = cycle;
+      tick(NBK_LINK_RESET_CYCLES);
+      tx_rst_a = 0;
+      rx_rst_a = 0;
+      first_commit = start + NBK_LINK_RESET_CYCLES + 1;
+      arrival = first_commit;
+
+      // A packet from B right behind the comma that arrives first
+      tick(5);
+      `NBK_CHECK_EQ(u_txmon_a.first_commit, first_commit, "first commit edge after reset");
+      packets_before = u_path_ba.total_packets;
+      u_drv_b.send_packet(random_packet(NBK_KIND_CTRL, 1), NBK_KIND_CTRL);
+      tick(NBK_CLOCKS_PER_PACKET + 200);
+      `NBK_CHECK(u_path_ba.total_packets == packets_before + 1, $sformatf(
+                 "packet behind the comma that arrived at edge %0d not delivered", arrival));
+      traffic_b = 1;
+    end
+    drain();
+    u_path_ab.check_counts("reset");
+    $display("link_reset: %0d packets to A, %0d to B", u_path_ba.total_packets,
+             u_path_ab.total_packets);
+  endtask
+
+  // Throughput and flow-control share
+
+  task automatic test_throughput();
+    int back_to_back = 0, with_fc = 0, other = 0;
+    real share;
+    bring_up();
+    traffic_a = 1;
+    tick(200);
+    u_txmon_a.mark_stats();
+    tick(120000);
+    traffic_a = 0;
+    for (int i = 1; i < u_txmon_a.sop_commits.size(); i++) begin
+      longint gap = u_txmon_a.sop_commits[i] - u_txmon_a.sop_commits[i-1];
+      if (gap == NBK_CLOCKS_PER_PACKET) back_to_back++;
+      else if (gap == NBK_CLOCKS_PER_PACKET + NBK_CLOCKS_PER_CHAR) with_fc++;
+      else other++;
+    end
+    share = 100.0 * u_txmon_a.stat_fc / u_txmon_a.stat_chars;
+    $display("link_throughput: %0d packets, %0d gaps of 360 cycles, %0d of 400 (one XON/XOFF), %0d other",
+             u_txmon_a.sop_commits.size(), back_to_back, with_fc, other);
+    $display("link_throughput: %.1f cycles a packet without flow control, flow control %0d of %0d characters = %.2f%%",
+             1.0 * (u_txmon_a.sop_commits[$] - u_txmon_a.sop_commits[0] -
+             with_fc * NBK_CLOCKS_PER_CHAR) / (u_txmon_a.sop_commits.size() - 1), u_txmon_a.stat_fc,
+             u_txmon_a.stat_chars, share);
+    `NBK_CHECK_EQ(other, 0, "packet gaps other than 360 or 400 cycles");
+    `NBK_CHECK(with_fc <= u_txmon_a.stat_fc && with_fc + 2 >= u_txmon_a.stat_fc,
+               "gaps of 400 cycles, one for each XON/XOFF");
+    `NBK_CHECK(share < 1.0, $sformatf("flow-control share %.2f%% is not under 1%%", share));
+    `NBK_CHECK(back_to_back > 250, "too few back-to-back packets");
+    drain();
+    check_all("throughput");
+  endtask
+
+  initial begin
+    void'($urandom(nbk_tb_pkg::tb_seed()));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "packets";
+    $display("link test %s, seed %0d", test_name, nbk_tb_pkg::tb_seed());
+    case (test_name)
+      "packets": test_packets();
+      "arrival": test_arrival();
+      "drift": test_drift();
+      "xoff": test_xoff();
+      "errors": test_errors();
+      "lock": test_lock();
+      "reset": test_reset();
+      "throughput": test_throughput();
+      default: `NBK_ERROR($sformatf("unknown test %s", test_name));
+    endcase
+    `NBK_FINISH;
+  end
