@@ -303,7 +303,9 @@ significant bit first, with the polynomial and initial value of the packet
 CRC. The flow-control bit is 1 for XOFF and 0 for XON. A field group whose
 CRC fails, or that contains a K-character or a code error in its field, is
 dropped, counted in the port's ``FIELD_ERR`` counter and has no other effect.
-A code error inside a field does not cut the packet around the group. A
+A code error inside a field ends the group there, and the characters after
+it are taken as what they are (inside a packet, as packet characters, so the
+packet then fails its CRC). A
 K-character inside a field is then handled as itself. The flow-control bit is
 the port's receive state at the time ``d2`` is chosen.
 
@@ -386,8 +388,8 @@ same word alignment with no code or disparity error between them. The comma
 that sets the alignment counts as the first. A locked receiver loses lock
 when it counts ``LOCK_CFG.errors`` code or disparity errors within a window
 of ``LOCK_CFG.window`` characters that opens at the first error. A value of
-0 in any of the three fields acts as 1. A comma at a new alignment while
-locked realigns without losing lock. A receiver that is not locked delivers
+0 in any of the three fields acts as 1. A comma at a new alignment while locked realigns without losing lock, and
+the character that was in progress at the old alignment is still decoded. A receiver that is not locked delivers
 no packet and no K-group. Loss of lock restarts the phase picker and the
 word alignment, is counted in the port's ``LOCK_LOSS`` counter and raises
 error class ``LOCK_LOST``.
@@ -1317,8 +1319,10 @@ counter, partly received packet or group), transmitter (pending groups,
 current packet, which is cut), data FIFO and command queue. During it the
 port drives ``link_tx`` low, its receiver takes nothing, the router treats
 the port as unlocked and sends it nothing, and K-group requests to the port
-are dropped. The port comes out of it sending idle, and a character that
-arrives in the first cycle after it is sampled normally. The port's counters
+are dropped. The port comes out of it sending idle, and a character that arrives in the
+first cycle after it is sampled normally. The receiver's synchronizer runs
+through the reset, so a character whose first bit arrived in the last 12
+cycles of the reset may also be decoded. The port's counters
 are kept. The write that starts a soft link reset of the port its command
 came in on is answered before the reset starts.
 
