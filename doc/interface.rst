@@ -121,11 +121,15 @@ source is on (``MODE``) and it is idle in cycle *n + 2*, the hit is taken:
 
 A rising edge seen while the channel is not idle is ignored and not counted.
 
+The channel keeps the ``HORIZON`` value of the cycle its sequence started.
 Two limits end a conversion early. A conversion is aborted when its
 ``adc_done`` has not come by the cycle *s + CONV_TIMEOUT*, where *s* is the
 cycle of its ``adc_start``, or by the cycle whose tile time is
-``stamp + HORIZON - 3``, whichever is earlier. An ``adc_done`` in that cycle
-still counts. On an abort the hit ends with the samples it already has, its
+``stamp + HORIZON - 3``, whichever is earlier. An ``adc_done`` in that cycle still counts. The deadline is counted in
+cycles from the edge, so it stays exact across a sync. Both limits are
+checked from the ``adc_start`` cycle on, so ``CONV_TIMEOUT`` = 0 aborts at
+once. An ``adc_done`` in the channel's own ``adc_start`` cycle counts as
+late. On an abort the hit ends with the samples it already has, its
 entry is written at the next edge and the hold-off starts there. A hit with
 no sample makes no entry. Every abort is counted in the channel's
 ``CH_TIMEOUTS`` counter and raises an error event of class ``CONV_TIMEOUT``.
@@ -142,12 +146,16 @@ Other trigger sources
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``MODE`` selects which sources start a hit sequence. A channel takes a hit
-from the first source that fires while it is idle.
+from the first source that fires while it is idle. Sources that fire in the
+same cycle are taken in the order cross, self, periodic.
 
 * **Self**: the channel's own discriminator, as above.
 * **Cross**: any enabled channel's synchronized rising edge in cycle *n + 2*
-  makes every other idle, enabled channel start a sequence as if its own
-  discriminator had risen in the same cycle *n*, with the same stamp.
+  makes every idle, enabled channel start a sequence with the stamp of that
+  edge. The fan-out is registered, so a cross-triggered channel tests idle in
+  cycle *n + 3* and raises ``adc_start`` in cycle *n + 4*. The channel whose
+  edge it was starts from its own edge if its self source is on, and from the
+  cross trigger otherwise.
 * **Periodic forced**: when ``PERIOD`` is a power of two, it fires whenever
   ``t mod PERIOD = 0``. Otherwise a down counter fires at ``t = k x PERIOD``
   counted from reset, and from the load after each sync, and is reloaded
@@ -158,8 +166,11 @@ from the first source that fires while it is idle.
 * **Injection**: when the tile time equals ``INJ_TIME`` (a sync that jumps
   over it skips the injection), every channel in
   ``INJ_MASK`` writes one entry with stamp ``INJ_TIME``, one sample and code
-  ``INJ_CODE`` without using the ADC, if its FIFO has room. Injection does
-  not need the channel to be enabled or idle and does not start a hold-off.
+  ``INJ_CODE`` without using the ADC. Injection does not need the channel to
+be enabled or idle and does not start a hold-off. The entry waits until
+every sequence of the channel with an older or equal stamp has written its
+entry, and it is written two cycles after the injection at the earliest. A
+full FIFO or an open run treats it like any other hit (it joins the run).
 
 Channel FIFO and drop runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -639,13 +650,18 @@ stamps. Within an epoch, records are ordered by stamp, wrap-aware.
 Time-order merge
 ~~~~~~~~~~~~~~~~
 
-The merge takes the oldest head of the 64 channel FIFOs. A head with stamp
-*s* is *releasable* once ``now - HORIZON`` is newer than *s*, that is from
-tile time ``s + HORIZON + 1`` on, or at once if it belongs to an older epoch
-whose sync happened ``HORIZON`` or more cycles ago. A multi-sample hit leaves
-as one record per sample on consecutive cycles. Equal stamps on several
-channels leave in ascending channel order within one merge group of eight
-channels; across groups the order of equal stamps is free. A time marker
+The merge takes the oldest head of the 64 channel FIFOs. A head with stamp *s* is *releasable* once ``now - HORIZON`` is newer than
+*s*, that is from tile time ``s + HORIZON + 1`` on. For a head of an older
+epoch, ``now`` is that epoch's own tile time, which the merge keeps counting
+as if no sync had happened, and the head is also releasable once the sync
+that ended its epoch is ``HORIZON`` or more cycles old. A head that was
+releasable before a sync therefore stays releasable after it.
+
+An increase of ``HORIZON`` takes effect at once. A decrease takes effect in
+the merge only after the new value has been stable for as many cycles as the
+old value, because channels with a sequence in progress keep the old
+deadline. A multi-sample hit leaves
+as one record per sample on consecutive cycles. Equal stamps on several channels leave in ascending channel order. A time marker
 with stamp *k* x 2^24 leaves after every record older than it and before
 every record with stamp *k* x 2^24 or newer. The merge delivers one record
 per cycle and never stalls on the hit buffer.
@@ -735,8 +751,9 @@ window overlaps the span [first, last].
 
 The *decided time* is the oldest of *D*, the stamp of the oldest record not
 yet decided (in the buffer or its pending run) and the merge's low-water
-mark. A trigger retires, and its summary leaves, once the decided time is
-newer than ``T + POST``. Its summary therefore leaves after every hit it
+mark. A trigger retires, and its summary leaves, once the decided time is newer
+than ``T + POST``. The hit count of a summary counts hits, not sample packets,
+so a four-sample hit counts once. Its summary therefore leaves after every hit it
 counts. A quiet chip retires triggers on time, and a stalled one never
 retires a trigger before its hits are decided. Markers always pass the
 matcher in order.

@@ -566,7 +566,9 @@ module nbk_matcher #(
 
   wire s5_leave = advance && s5_valid_reg;
 
-  assign count_hit = s5_leave && s5_tagged;
+  // A summary counts hits, so only the first sample of a hit counts
+  assign count_hit = s5_leave && s5_tagged &&
+      (s5_data_reg[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == {NBK_SAMPLE_W{1'b0}});
   assign count_slot = s5_pick_reg;
   assign count_run = s5_leave && s5_judged && s5_run;
   assign count_mask = s5_match_reg;

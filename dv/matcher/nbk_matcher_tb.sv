@@ -1,0 +1,1012 @@
+// Trigger matcher testbench with its own window-matching model
+`timescale 1ns / 1ps
+`include "nbk_tb.svh"
+
+module nbk_matcher_tb;
+  `include "nbk_defs.vh"
+
+  localparam integer HORIZON = 256;
+  localparam integer TRIG_SPACING = 200;
+  localparam integer RESOLVE_CYCLES = 16;
+  localparam integer SUMMARY_QUEUE = 16;
+  localparam integer ON_TIME_SLACK = 64;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  logic [           1:0] readout = NBK_READOUT_TRIGGERED;
+  logic [   NBK_L_W-1:0] latency = NBK_L_W'(NBK_RST_LATENCY);
+  logic [ NBK_PRE_W-1:0] pre = NBK_PRE_W'(NBK_RST_PRE);
+  logic [NBK_POST_W-1:0] post = NBK_POST_W'(NBK_RST_POST);
+  logic [          31:0] now = '0;
+  logic [           1:0] epoch = '0;
+  logic                  trig_valid = 1'b0;
+  logic [           6:0] trig_id = '0;
+  logic [          31:0] trig_time = '0;
+  logic [          15:0] trig_age = '0;
+  logic                  sync_load = 1'b0;
+  logic [          31:0] sync_delta = '0;
+  logic                  rec_valid = 1'b0;
+  logic                  rec_ready;
+  logic [          63:0] rec_data = '0;
+  logic                  oldest_valid = 1'b0;
+  logic [          31:0] oldest_stamp = '0;
+  logic [           1:0] oldest_epoch = '0;
+  logic [          31:0] low_water = '0;
+  logic [           1:0] low_water_epoch = '0;
+  logic                  evt_valid;
+  logic                  evt_ready = 1'b0;
+  logic [           1:0] evt_kind;
+  logic [NBK_BODY_W-1:0] evt_body;
+  logic accepted_event, late_event, busy_event, missed_event, stale_event;
+
+  nbk_matcher dut (
+      .clk                (clk),
+      .rst                (rst),
+      .readout            (readout),
+      .latency            (latency),
+      .pre                (pre),
+      .post               (post),
+      .now                (now),
+      .epoch              (epoch),
+      .s_trig_valid       (trig_valid),
+      .s_trig_id          (trig_id),
+      .s_trig_time        (trig_time),
+      .s_trig_age         (trig_age),
+      .sync_load          (sync_load),
+      .sync_delta         (sync_delta),
+      .s_rec_valid        (rec_valid),
+      .s_rec_ready        (rec_ready),
+      .s_rec_data         (rec_data),
+      .oldest_valid       (oldest_valid),
+      .oldest_stamp       (oldest_stamp),
+      .oldest_epoch       (oldest_epoch),
+      .low_water          (low_water),
+      .low_water_epoch    (low_water_epoch),
+      .m_evt_valid        (evt_valid),
+      .m_evt_ready        (evt_ready),
+      .m_evt_kind         (evt_kind),
+      .m_evt_body         (evt_body),
+      .trig_accepted_event(accepted_event),
+      .trig_late_event    (late_event),
+      .trig_busy_event    (busy_event),
+      .trig_missed_event  (missed_event),
+      .stale_event        (stale_event)
+  );
+
+  nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) watchdog (.clk(clk));
+
+  // Stream records, in buffer order
+  typedef struct {
+    logic [63:0] data;
+    int epoch;
+    longint release_cycle;
+    bit emitted;
+  } record_t;
+
+  record_t records  [$];
+  int      pending  [$];
+  int      buffered [$];
+  int      read_back[$];
+
+  // Triggers
+  typedef struct {
+    int id;
+    int epoch;
+    logic [31:0] time_value;
+    longint present_cycle;
+    bit summarized;
+    longint summary_cycle;
+  } trigger_t;
+
+  typedef struct {
+    int id;
+    bit late;
+    bit busy;
+    bit missed;
+    bit may_lose;
+    bit seen;
+  } flagged_t;
+
+  typedef struct {
+    longint present_cycle;
+    longint time_cycle;
+    int id;
+    int age;
+  } plan_t;
+
+  trigger_t           accepted                   [             $];
+  int                 slot_owner                 [NBK_TRIG_SLOTS];
+  flagged_t           flagged                    [             $];
+  plan_t              plans                      [             $];
+
+  // Run state
+  string              test_name;
+  int unsigned        seed;
+  longint             cycle = 0;
+  int                 epoch_count = 0;
+  logic        [31:0] delta_of                   [int];
+  int                 sync_sequence = 0;
+  int                 last_id = -1;
+  longint             last_planned = -1000;
+  int                 next_id = 0;
+
+  // Knobs
+  int                 hit_per_mille = 60;
+  int                 run_per_mille = 0;
+  int                 buffer_run_per_mille = 0;
+  int                 trig_per_mille = 4;
+  int                 ready_percent = 80;
+  int                 bubble_percent = 10;
+  int                 late_percent = 10;
+  int                 skip_percent = 5;
+  int                 dup_percent = 5;
+  int                 run_span_max = HORIZON - 4;
+  int                 buffer_span_max = 4000;
+  longint             hold_start = -1;
+  longint             hold_end = -1;
+  bit                 quiet = 1'b0;
+  // +count_samples counts every tagged sample record in a summary instead of
+  // every tagged hit, the other reading of the hit count
+  bit                 count_samples = 1'b0;
+  longint             hits_blocked_until = 0;
+
+  // Observed totals
+  int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
+  int model_accepted = 0, model_late = 0, model_busy = 0, model_missed = 0;
+  int window_accepted = 0, window_late = 0, window_busy = 0;
+  int            resolving = -1;
+  longint        resolve_at = 0;
+  int            resolve_age = 0;
+  logic   [31:0] resolve_time;
+  int            resolve_epoch = 0;
+  int            resolve_state = 0;
+  int            sync_markers_emitted = 0;
+  int            straddled_runs = 0;
+  int            ring_turned_hits = 0;
+  int            cross_epoch_tags = 0;
+  int            definite_busy = 0;
+  bit            ring_turned;
+  int hits_emitted = 0, tagged_emitted = 0, summaries_emitted = 0, multi_emitted = 0;
+  int runs_emitted = 0, markers_emitted = 0;
+  bit                    evt_held = 1'b0;
+  logic [           1:0] held_kind;
+  logic [NBK_BODY_W-1:0] held_body;
+
+  function automatic logic [31:0] stamp_of(int index);
+    return records[index].data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  endfunction
+
+  function automatic logic [1:0] kind_of(int index);
+    return records[index].data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+  endfunction
+
+  function automatic int signed_diff(logic [31:0] a, logic [31:0] b);
+    return int'(a - b);
+  endfunction
+
+  // Move a time value from the base of one epoch to a later one
+  function automatic logic [31:0] to_base(logic [31:0] value, int from_epoch, int to_epoch);
+    for (int k = from_epoch + 1; k <= to_epoch; k++) value = value + delta_of[k];
+    return value;
+  endfunction
+
+  function automatic logic [31:0] run_last(int index);
+    return stamp_of(index) + 32'(records[index].data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
+  endfunction
+
+  // Window of trigger k against a time in the base of epoch e
+  function automatic bit in_window(int k, logic [31:0] value, int e);
+    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
+    logic [31:0] v = to_base(value, e, common);
+    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
+    return signed_diff(v, t - 32'(pre)) >= 0 && signed_diff(t + 32'(post), v) >= 0;
+  endfunction
+
+  function automatic bit ends_after(int k, logic [31:0] value, int e);
+    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
+    logic [31:0] v = to_base(value, e, common);
+    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
+    return signed_diff(t + 32'(post), v) >= 0 && signed_diff(v, t) < (1 << 30);
+  endfunction
+
+  // Lowest matching trigger in ring order from the oldest live slot
+  function automatic int tag_of(int index, output bit multi);
+    logic [31:0] stamp = stamp_of(index);
+    int          e = records[index].epoch;
+    int          start_slot = -1;
+    int          best = -1;
+    int          best_rank = 99;
+    int          match_count = 0;
+    int          first = accepted.size() > 32 ? accepted.size() - 32 : 0;
+    multi = 1'b0;
+    if (readout == NBK_READOUT_STREAM) return -1;
+    for (int k = first; k < accepted.size(); k++) begin
+      if (start_slot < 0 && ends_after(k, stamp, e)) start_slot = accepted[k].id % NBK_TRIG_SLOTS;
+    end
+    for (int k = first; k < accepted.size(); k++) begin
+      if (in_window(k, stamp, e)) begin
+        int rank = (accepted[k].id - start_slot + 16) % NBK_TRIG_SLOTS;
+        match_count++;
+        if (rank < best_rank) begin
+          best_rank = rank;
+          best      = k;
+        end
+      end
+    end
+    multi       = match_count > 1;
+    ring_turned = 1'b0;
+    for (int k = first; k < accepted.size(); k++)
+    if (best >= 0 && in_window(
+            k, stamp, e
+        ) && accepted[k].id % NBK_TRIG_SLOTS < accepted[best].id % NBK_TRIG_SLOTS)
+      ring_turned = 1'b1;
+    return best;
+  endfunction
+
+  function automatic bit run_overlaps(int k, int index);
+    int          e = records[index].epoch;
+    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
+    logic [31:0] first = to_base(stamp_of(index), e, common);
+    logic [31:0] last = to_base(run_last(index), e, common);
+    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
+    return signed_diff(last, t - 32'(pre)) >= 0 && signed_diff(t + 32'(post), first) >= 0;
+  endfunction
+
+  // Expected event of one record; returns 0 when it leaves nothing
+  function automatic bit expected_event(int index, output logic [1:0] kind,
+                                        output logic [NBK_BODY_W-1:0] body);
+    logic [63:0] packet = '0;
+    logic [63:0] data = records[index].data;
+    bit          multi;
+    int          tag;
+    kind = NBK_KIND_CTRL;
+    case (data[NBK_REC_KIND_HI:NBK_REC_KIND_LO])
+      NBK_REC_HIT: begin
+        tag = tag_of(index, multi);
+        if (readout == NBK_READOUT_TRIGGERED && tag < 0) return 1'b0;
+        kind = (tag < 0) ? NBK_KIND_HIT : NBK_KIND_TAG;
+        packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
+        packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = data[NBK_REC_STAMP_LO+:24];
+        packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = data[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
+        packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
+        if (tag >= 0) begin
+          packet[NBK_HIT_MULTI]                   = multi;
+          packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = 3'(accepted[tag].id);
+        end
+      end
+      NBK_REC_RUN: begin
+        if (readout == NBK_READOUT_TRIGGERED) return 1'b0;
+        packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO]     = NBK_SUB_DROP_RUN;
+        packet[NBK_RUN_FIRST_HI:NBK_RUN_FIRST_LO] = data[NBK_REC_STAMP_LO+:24];
+        packet[NBK_RUN_COUNT_HI:NBK_RUN_COUNT_LO] = data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO];
+        packet[NBK_RUN_BUFFER]                    = data[NBK_REC_BUFFER_RUN];
+      end
+      NBK_REC_TIME_MARKER: begin
+        packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO]     = NBK_SUB_TIME_MARKER;
+        packet[NBK_TMK_HIGH_HI:NBK_TMK_HIGH_LO]   = data[NBK_REC_STAMP_HI-:8];
+        packet[NBK_TMK_EPOCH_HI:NBK_TMK_EPOCH_LO] = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+      end
+      default: begin
+        packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO]     = NBK_SUB_SYNC_MARKER;
+        packet[NBK_SMK_DELTA_HI:NBK_SMK_DELTA_LO] = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+        packet[NBK_SMK_SEQ_HI:NBK_SMK_SEQ_LO]     = data[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO];
+        packet[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO] = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+      end
+    endcase
+    body = packet[NBK_PKT_SUB_HI:NBK_PKT_CRC_HI+1];
+    return 1'b1;
+  endfunction
+
+  // Decided time bound: the record's stamp must be older than now - L - PRE - G
+  function automatic bit decidable(logic [31:0] value, int e);
+    logic [31:0] bound = now - 32'(latency) - 32'(pre) - 32'(NBK_G_CYCLES);
+    return signed_diff(bound, to_base(value, e, epoch_count)) > 0;
+  endfunction
+
+  // Stream building
+  function automatic void push_record(logic [63:0] data, longint release_cycle);
+    record_t item;
+    item.data          = data;
+    item.epoch         = epoch_count;
+    item.release_cycle = release_cycle;
+    item.emitted       = 1'b0;
+    if (pending.size() > 0 && records[pending[$]].release_cycle > release_cycle)
+      item.release_cycle = records[pending[$]].release_cycle;
+    records.push_back(item);
+    pending.push_back(records.size() - 1);
+  endfunction
+
+  function automatic void add_hit(int channel, int samples);
+    for (int s = 0; s < samples; s++) begin
+      logic [63:0] data = '0;
+      data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
+      data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]     = 2'(epoch_count);
+      data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = now;
+      data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = 6'(channel);
+      data[NBK_REC_CODE_HI:NBK_REC_CODE_LO]       = 8'($urandom);
+      data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO]   = 2'(s);
+      push_record(data, cycle + HORIZON + 1 + longint'($urandom_range(3)));
+    end
+  endfunction
+
+  function automatic void add_run(bit buffer_run, int span, int count);
+    logic [63:0] data = '0;
+    data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
+    data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
+    data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = now;
+    data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = NBK_RUN_SPAN_W'(span);
+    data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = NBK_RUN_COUNT_W'(count);
+    data[NBK_REC_BUFFER_RUN]                = buffer_run;
+    push_record(data, cycle + span + HORIZON + 1);
+    // A buffer run owns its span of the stream
+    if (buffer_run) hits_blocked_until = cycle + span + 1;
+  endfunction
+
+  function automatic void add_time_marker();
+    logic [63:0] data = '0;
+    data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_TIME_MARKER;
+    data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
+    data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = now;
+    push_record(data, cycle + HORIZON + 1);
+  endfunction
+
+  // Plan a trigger whose time is the tile time of cycle time_cycle
+  function automatic bit plan_trigger(longint time_cycle, int age, int id = -1, int transit = -1);
+    plan_t plan;
+    if (transit < 0) transit = $urandom_range(NBK_G_CYCLES - 24);
+    plan.time_cycle    = time_cycle;
+    plan.age           = age;
+    plan.present_cycle = time_cycle + age + transit;
+    if (plan.present_cycle <= cycle) return 1'b0;
+    if (plan.present_cycle < last_planned + TRIG_SPACING) return 1'b0;
+    plan.id      = (id >= 0) ? id : choose_id();
+    last_planned = plan.present_cycle;
+    plans.push_back(plan);
+    return 1'b1;
+  endfunction
+
+  function automatic int random_age();
+    if ($urandom_range(99) < late_percent) return int'(latency) + 1 + $urandom_range(40);
+    if ($urandom_range(9) == 0) return int'(latency);
+    return $urandom_range(int'(latency));
+  endfunction
+
+  // Mostly the next ID, sometimes a skip (missed IDs) or a repeat
+  function automatic int choose_id();
+    int roll = $urandom_range(99);
+    int id;
+    if (roll < skip_percent) id = (next_id + 1 + $urandom_range(2)) % 128;
+    else if (roll < skip_percent + dup_percent) id = (next_id - 1 - $urandom_range(3) + 128) % 128;
+    else id = next_id;
+    if ((id - next_id + 128) % 128 < 64) next_id = (id + 1) % 128;
+    return id;
+  endfunction
+
+  // Slot state for a new trigger: 0 must be free, 1 must be busy, 2 either
+  function automatic int slot_state(int slot);
+    int          owner = slot_owner[slot];
+    logic [31:0] t_end;
+    if (owner < 0) return 0;
+    if (accepted[owner].summarized) return (accepted[owner].summary_cycle + 4 <= cycle) ? 0 : 2;
+    t_end = to_base(accepted[owner].time_value, accepted[owner].epoch, epoch_count) + 32'(post);
+    if (!decidable(t_end, epoch_count)) return 1;
+    foreach (pending[i])
+    if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER && !decidable_after(pending[i], t_end)) return 1;
+    foreach (buffered[i])
+    if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER && !decidable_after(buffered[i], t_end))
+      return 1;
+    return 2;
+  endfunction
+
+  // True when the record's stamp is newer than value (current base)
+  function automatic bit decidable_after(int index, logic [31:0] value);
+    return signed_diff(to_base(stamp_of(index), records[index].epoch, epoch_count), value) > 0;
+  endfunction
+
+  // Trigger intake as the spec decides it
+  function automatic void present_trigger(int id, int age, logic [31:0] time_value);
+    int distance = (last_id < 0) ? 1 : (id - last_id + 128) % 128;
+    if (distance < 1 || distance > 63) return;
+    for (int k = 1; k < distance; k++) begin
+      int missed_id = (last_id + k) % 128;
+      if (readout != NBK_READOUT_STREAM) begin
+        flagged.push_back('{missed_id, 1'b0, 1'b0, 1'b1, outstanding_flagged() >= SUMMARY_QUEUE - 2,
+                          1'b0});
+        model_missed++;
+      end
+    end
+    last_id = id;
+    if (readout == NBK_READOUT_STREAM) return;
+    resolving       = id;
+    resolve_at      = cycle + RESOLVE_CYCLES;
+    resolve_age     = age;
+    resolve_time    = time_value;
+    resolve_epoch   = epoch_count;
+    resolve_state   = slot_state(id % NBK_TRIG_SLOTS);
+    window_accepted = 0;
+    window_late     = 0;
+    window_busy     = 0;
+  endfunction
+
+  function automatic int outstanding_flagged();
+    int count = 0;
+    foreach (flagged[i]) if (!flagged[i].seen) count++;
+    return count;
+  endfunction
+
+  function automatic void resolve_trigger();
+    int slot = resolving % NBK_TRIG_SLOTS;
+    int state = resolve_state;
+    `NBK_CHECK_EQ(window_accepted + window_late + window_busy, 1, $sformatf(
+                  "outcome pulses of trigger %0d", resolving));
+    if (resolve_age > int'(latency)) begin
+      `NBK_CHECK_EQ(window_late, 1, $sformatf(
+                    "late pulse of trigger %0d age %0d", resolving, resolve_age));
+      flagged.push_back('{resolving, 1'b1, 1'b0, 1'b0, outstanding_flagged() >= SUMMARY_QUEUE - 2,
+                        1'b0});
+      model_late++;
+    end else if (state == 1 || (state == 2 && window_busy == 1)) begin
+      `NBK_CHECK_EQ(window_busy, 1, $sformatf(
+                    "busy pulse of trigger %0d, slot %0d held", resolving, slot));
+      if (state == 1) definite_busy++;
+      flagged.push_back('{resolving, 1'b0, 1'b1, 1'b0, outstanding_flagged() >= SUMMARY_QUEUE - 2,
+                        1'b0});
+      model_busy++;
+    end else begin
+      trigger_t item;
+      `NBK_CHECK_EQ(window_accepted, 1, $sformatf(
+                    "accept pulse of trigger %0d age %0d", resolving, resolve_age));
+      item.id            = resolving;
+      item.epoch         = resolve_epoch;
+      item.time_value    = resolve_time;
+      item.present_cycle = cycle - RESOLVE_CYCLES;
+      item.summarized    = 1'b0;
+      item.summary_cycle = 0;
+      accepted.push_back(item);
+      slot_owner[slot] = accepted.size() - 1;
+      model_accepted++;
+    end
+    resolving = -1;
+  endfunction
+
+  // Output events
+  task automatic check_summary(logic [NBK_BODY_W-1:0] body);
+    logic [63:0] packet = '0;
+    int id, owner, hits, drops;
+    bit late, busy, missed;
+    packet[NBK_PKT_SUB_HI:NBK_PKT_CRC_HI+1] = body;
+    id                                      = int'(packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO]);
+    late                                    = packet[NBK_SUM_LATE];
+    busy                                    = packet[NBK_SUM_BUSY];
+    missed                                  = packet[NBK_SUM_MISSED];
+    summaries_emitted++;
+    if (late || busy || missed) begin
+      bit found = 1'b0;
+      `NBK_CHECK_EQ(packet[NBK_SUM_HITS_HI:NBK_SUM_DROPS_LO], '0, "counts of a flagged summary");
+      `NBK_CHECK_EQ(int'(late) + int'(busy) + int'(missed), 1, "one flag per summary");
+      foreach (flagged[i]) begin
+        if (!found && !flagged[i].seen && flagged[i].id == id && flagged[i].late == late &&
+            flagged[i].busy == busy && flagged[i].missed == missed) begin
+          flagged[i].seen = 1'b1;
+          found           = 1'b1;
+        end
+      end
+      `NBK_CHECK(found, $sformatf(
+                 "unexpected summary id %0d late %0d busy %0d missed %0d", id, late, busy, missed));
+      return;
+    end
+
+    owner = -1;
+    foreach (accepted[k])
+      if (owner < 0 && accepted[k].id == id && !accepted[k].summarized) owner = k;
+    if (owner < 0) begin
+      `NBK_ERROR($sformatf("summary of trigger %0d, which is not live", id));
+      return;
+    end
+    accepted[owner].summarized    = 1'b1;
+    accepted[owner].summary_cycle = cycle;
+    begin
+      logic [31:0] t_end = to_base(
+          accepted[owner].time_value, accepted[owner].epoch, epoch_count
+      ) + 32'(post);
+      `NBK_CHECK(decidable(t_end, epoch_count), $sformatf(
+                 "summary of trigger %0d before the decided time passed T + POST", id));
+      if (quiet) begin
+        `NBK_CHECK(!decidable(t_end + 32'(ON_TIME_SLACK), epoch_count), $sformatf(
+                   "summary of trigger %0d late on a quiet chip", id));
+      end
+    end
+
+    // Counts over every record the window can hold
+    hits  = 0;
+    drops = 0;
+    for (int i = records.size() - 1; i >= 0; i--) begin
+      logic [1:0] kind = kind_of(i);
+      if (kind == NBK_REC_HIT) begin
+        bit multi;
+        if (tag_of(i, multi) == owner) begin
+          if (count_samples || records[i].data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == 0) hits++;
+          `NBK_CHECK(records[i].emitted, $sformatf(
+                     "summary of trigger %0d ahead of its hit (record %0d)", id, i));
+        end
+      end else if (kind == NBK_REC_RUN && run_overlaps(owner, i)) begin
+        drops += int'(records[i].data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
+        if (!in_window(
+                owner, stamp_of(i), records[i].epoch
+            ) || !in_window(
+                owner, run_last(i), records[i].epoch
+            ))
+          straddled_runs++;
+        if (readout == NBK_READOUT_COMBINED)
+          `NBK_CHECK(records[i].emitted, $sformatf(
+                     "summary of trigger %0d ahead of its run (record %0d)", id, i));
+      end
+      if (kind != NBK_REC_SYNC_MARKER && signed_diff(
+              to_base(
+                  stamp_of(i), records[i].epoch, epoch_count
+              ),
+              to_base(
+                  accepted[owner].time_value,
+                  accepted[owner].epoch,
+                  epoch_count) - 32'(pre) - 32'(buffer_span_max) - 32'(HORIZON)
+          ) < 0)
+        break;
+    end
+    if (hits > 16'hFFFF) hits = 16'hFFFF;
+    if (drops > 15'h7FFF) drops = 15'h7FFF;
+    `NBK_CHECK_EQ(int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]), hits, $sformatf(
+                  "hit count of trigger %0d", id));
+    `NBK_CHECK_EQ(int'(packet[NBK_SUM_DROPS_HI:NBK_SUM_DROPS_LO]), drops, $sformatf(
+                  "drop count of trigger %0d", id));
+  endtask
+
+  task automatic check_data(logic [1:0] kind, logic [NBK_BODY_W-1:0] body);
+    logic [           1:0] want_kind;
+    logic [NBK_BODY_W-1:0] want_body;
+    forever begin
+      int index;
+      if (read_back.size() == 0) begin
+        `NBK_ERROR($sformatf("event kind %0d body 'h%0h with no record read", kind, body));
+        return;
+      end
+      index = read_back.pop_front();
+      if (!expected_event(index, want_kind, want_body)) continue;
+      `NBK_CHECK(kind === want_kind && body === want_body, $sformatf(
+                 "record %0d left as kind %0d body 'h%011h, expected kind %0d body 'h%011h",
+                 index,
+                 kind,
+                 body,
+                 want_kind,
+                 want_body
+                 ));
+      records[index].emitted = 1'b1;
+      if (readout != NBK_READOUT_STREAM) begin
+        logic [1:0] record_kind = kind_of(index);
+        if (record_kind == NBK_REC_HIT)
+          `NBK_CHECK(decidable(stamp_of(index), records[index].epoch), $sformatf(
+                     "hit record %0d left before it was decidable", index));
+        if (record_kind == NBK_REC_RUN)
+          `NBK_CHECK(decidable(run_last(index), records[index].epoch), $sformatf(
+                     "run record %0d left before its last stamp was decidable", index));
+      end
+      case (kind_of(
+          index
+      ))
+        NBK_REC_HIT: begin
+          hits_emitted++;
+          if (want_kind == NBK_KIND_TAG) tagged_emitted++;
+          if (want_body[NBK_HIT_MULTI-8]) multi_emitted++;
+          if (want_kind == NBK_KIND_TAG) begin
+            bit multi;
+            int tag = tag_of(index, multi);
+            if (ring_turned) ring_turned_hits++;
+            if (accepted[tag].epoch != records[index].epoch) cross_epoch_tags++;
+          end
+        end
+        NBK_REC_RUN: runs_emitted++;
+        NBK_REC_SYNC_MARKER: begin
+          markers_emitted++;
+          sync_markers_emitted++;
+        end
+        default:     markers_emitted++;
+      endcase
+      return;
+    end
+  endtask
+
+  task automatic observe();
+    if (accepted_event === 1'b1) begin
+      pulse_accepted++;
+      window_accepted++;
+    end
+    if (late_event === 1'b1) begin
+      pulse_late++;
+      window_late++;
+    end
+    if (busy_event === 1'b1) begin
+      pulse_busy++;
+      window_busy++;
+    end
+    if (missed_event === 1'b1) pulse_missed++;
+    if (stale_event === 1'b1) pulse_stale++;
+    if (resolving >= 0 && (window_accepted + window_late + window_busy > 0 || cycle >= resolve_at))
+      resolve_trigger();
+
+    if (evt_held) begin
+      `NBK_CHECK(evt_valid === 1'b1 && evt_kind === held_kind && evt_body === held_body,
+                 "event changed or dropped before it was taken");
+    end
+    evt_held  = evt_valid === 1'b1 && evt_ready !== 1'b1;
+    held_kind = evt_kind;
+    held_body = evt_body;
+
+    if (rec_valid && rec_ready === 1'b1) read_back.push_back(buffered.pop_front());
+
+    if (evt_valid === 1'b1 && evt_ready) begin
+      logic [63:0] packet = '0;
+      packet[NBK_PKT_SUB_HI:NBK_PKT_CRC_HI+1] = evt_body;
+      if (evt_kind == NBK_KIND_CTRL && packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SUMMARY) begin
+        `NBK_CHECK(readout != NBK_READOUT_STREAM || accepted.size() > 0,
+                   "summary in streaming mode");
+        check_summary(evt_body);
+      end else begin
+        check_data(evt_kind, evt_body);
+      end
+    end
+    if (evt_valid !== 1'b0 && evt_valid !== 1'b1 && !rst) `NBK_ERROR("m_evt_valid unknown");
+  endtask
+
+  // One cycle of stimulus
+  task automatic advance(bit do_sync, logic [31:0] jump);
+    cycle++;
+    trig_valid <= 1'b0;
+    sync_load  <= 1'b0;
+
+    if (do_sync) begin
+      epoch_count++;
+      sync_sequence++;
+      delta_of[epoch_count] = jump;
+      now        <= now + 32'd1 + jump;
+      epoch      <= 2'(epoch_count);
+      sync_load  <= 1'b1;
+      sync_delta <= jump;
+      begin
+        logic [63:0] data = '0;
+        data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_SYNC_MARKER;
+        data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
+        data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = jump;
+        data[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO]     = 7'(sync_sequence);
+        push_record(data, cycle + HORIZON);
+      end
+    end else begin
+      now <= now + 32'd1;
+    end
+  endtask
+
+  // Stimulus for the cycle whose tile time is now
+  task automatic make_stimulus(bit stimulus_on);
+    if (now[NBK_MARKER_SHIFT-1:0] == '0) add_time_marker();
+    if (stimulus_on && cycle >= hits_blocked_until) begin
+      if ($urandom_range(999) < hit_per_mille) add_hit($urandom_range(63), $urandom_range(4, 1));
+      if ($urandom_range(999) < run_per_mille)
+        add_run(1'b0, $urandom_range(run_span_max), $urandom_range(20, 1));
+      if ($urandom_range(999) < buffer_run_per_mille)
+        add_run(1'b1, $urandom_range(buffer_span_max, 1), $urandom_range(1023, 1));
+      if ($urandom_range(999) < trig_per_mille)
+        void'(plan_trigger(cycle + $urandom_range(200) - 100, random_age()));
+    end
+
+    if (plans.size() > 0 && plans[0].present_cycle == cycle) begin
+      plan_t        plan = plans.pop_front();
+      logic  [31:0] time_value = now - 32'(cycle - plan.time_cycle);
+      trig_valid <= 1'b1;
+      trig_id    <= 7'(plan.id);
+      trig_time  <= time_value;
+      trig_age   <= 16'(plan.age);
+      present_trigger(plan.id, plan.age, time_value);
+    end else if (plans.size() > 0 && plans[0].present_cycle < cycle) begin
+      void'(plans.pop_front());
+    end
+  endtask
+
+  // Merge and buffer stand-ins: one record a cycle into the buffer
+  task automatic drive_records();
+    logic [31:0] water = now - 32'(HORIZON);
+    int          water_epoch = epoch_count;
+    if (pending.size() > 0 && records[pending[0]].release_cycle <= cycle)
+      buffered.push_back(pending.pop_front());
+
+    foreach (pending[i]) begin
+      if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER) begin
+        int e = records[pending[i]].epoch;
+        if (e < water_epoch || signed_diff(stamp_of(pending[i]), water) < 0) begin
+          water       = stamp_of(pending[i]);
+          water_epoch = e;
+        end
+        break;
+      end
+    end
+    low_water       <= water;
+    low_water_epoch <= 2'(water_epoch);
+
+    oldest_valid    <= 1'b0;
+    foreach (buffered[i]) begin
+      if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER) begin
+        oldest_valid <= 1'b1;
+        oldest_stamp <= stamp_of(buffered[i]);
+        oldest_epoch <= 2'(records[buffered[i]].epoch);
+        break;
+      end
+    end
+
+    if (buffered.size() == 0) rec_valid <= 1'b0;
+    else if (rec_valid && rec_ready !== 1'b1) rec_valid <= 1'b1;
+    else if ($urandom_range(99) < bubble_percent) rec_valid <= 1'b0;
+    else rec_valid <= 1'b1;
+    if (buffered.size() > 0) rec_data <= records[buffered[0]].data;
+  endtask
+
+  task automatic drive_ready();
+    if (cycle >= hold_start && cycle < hold_end) evt_ready <= 1'b0;
+    else evt_ready <= ($urandom_range(99) < ready_percent);
+  endtask
+
+  // One clock of the whole environment
+  task automatic step(bit stimulus_on, bit do_sync = 1'b0, logic [31:0] jump = '0);
+    @(posedge clk);
+    observe();
+    advance(do_sync, jump);
+    #1;
+    make_stimulus(stimulus_on);
+    drive_records();
+    drive_ready();
+  endtask
+
+  // Drain and final accounting
+  task automatic finish_run();
+    longint limit;
+    hold_end = 0;
+    ready_percent = 100;
+    limit = cycle + 3 * HORIZON + int'(latency) + int'(pre) + int'(post) + NBK_G_CYCLES + 4 * buffer_span_max + 4000;
+    while (cycle < limit) step(1'b0);
+    foreach (read_back[i]) begin
+      logic [           1:0] kind;
+      logic [NBK_BODY_W-1:0] body;
+      `NBK_CHECK(!expected_event(read_back[i], kind, body), $sformatf(
+                 "record %0d never left (kind %0d body 'h%011h)", read_back[i], kind, body));
+    end
+    `NBK_CHECK_EQ(buffered.size() + pending.size(), 0, "records left unread");
+    foreach (accepted[k])
+      `NBK_CHECK(accepted[k].summarized, $sformatf("no summary for trigger %0d", accepted[k].id));
+    foreach (flagged[i]) begin
+      if (!flagged[i].may_lose)
+        `NBK_CHECK(flagged[i].seen, $sformatf(
+                   "no summary for trigger %0d late %0d busy %0d missed %0d",
+                   flagged[i].id,
+                   flagged[i].late,
+                   flagged[i].busy,
+                   flagged[i].missed));
+    end
+    `NBK_CHECK_EQ(pulse_accepted, model_accepted, "accepted pulses");
+    `NBK_CHECK_EQ(pulse_late, model_late, "late pulses");
+    `NBK_CHECK_EQ(pulse_busy, model_busy, "busy pulses");
+    `NBK_CHECK_EQ(pulse_missed, model_missed, "missed pulses");
+    `NBK_CHECK_EQ(pulse_stale, 0, "stale pulses");
+    $display(
+        "%s: %0d records, %0d hits out (%0d tagged, %0d multi), %0d runs, %0d markers, %0d summaries",
+        test_name, records.size(), hits_emitted, tagged_emitted, multi_emitted, runs_emitted,
+        markers_emitted, summaries_emitted);
+    $display(
+        "%s: triggers accepted %0d, late %0d, busy %0d, missed %0d; %0d tagged hits past the ring turn",
+        test_name, model_accepted, model_late, model_busy, model_missed, ring_turned_hits);
+  endtask
+
+  task automatic reset_model();
+    records.delete();
+    pending.delete();
+    buffered.delete();
+    read_back.delete();
+    accepted.delete();
+    flagged.delete();
+    plans.delete();
+    foreach (slot_owner[i]) slot_owner[i] = -1;
+    last_id              = -1;
+    next_id              = $urandom_range(127);
+    last_planned         = -1000;
+    resolving            = -1;
+    pulse_accepted       = 0;
+    pulse_late           = 0;
+    pulse_busy           = 0;
+    pulse_missed         = 0;
+    pulse_stale          = 0;
+    model_accepted       = 0;
+    model_late           = 0;
+    model_busy           = 0;
+    model_missed         = 0;
+    hits_blocked_until   = 0;
+    evt_held             = 1'b0;
+    hits_emitted         = 0;
+    tagged_emitted       = 0;
+    summaries_emitted    = 0;
+    multi_emitted        = 0;
+    runs_emitted         = 0;
+    markers_emitted      = 0;
+    sync_markers_emitted = 0;
+    straddled_runs       = 0;
+    ring_turned_hits     = 0;
+    cross_epoch_tags     = 0;
+    definite_busy        = 0;
+  endtask
+
+  task automatic start_run(logic [1:0] mode, logic [31:0] start_time);
+    reset_model();
+    rst        <= 1'b1;
+    readout    <= mode;
+    rec_valid  <= 1'b0;
+    trig_valid <= 1'b0;
+    sync_load  <= 1'b0;
+    repeat (8) @(posedge clk);
+    now             <= start_time;
+    epoch           <= 2'(epoch_count);
+    low_water       <= start_time - 32'(HORIZON);
+    low_water_epoch <= 2'(epoch_count);
+    @(posedge clk);
+    rst <= 1'b0;
+    #1;
+    readout = mode;
+  endtask
+
+  task automatic run_random(longint cycles);
+    longint stop = cycle + cycles;
+    while (cycle < stop) step(1'b1);
+    finish_run();
+  endtask
+
+  // Tests
+  function automatic bit edge_cycle(longint now_cycle, longint time_cycle);
+    return now_cycle == time_cycle - int'(pre) - 1 || now_cycle == time_cycle - int'(pre) ||
+           now_cycle == time_cycle || now_cycle == time_cycle + int'(post) ||
+           now_cycle == time_cycle + int'(post) + 1;
+  endfunction
+
+  task automatic test_exact_latency();
+    longint first_time, second_time;
+    start_run(NBK_READOUT_TRIGGERED, 32'h1234_0000);
+    trig_per_mille = 0;
+    first_time     = cycle + 300;
+    second_time    = cycle + 2600;
+    `NBK_CHECK(plan_trigger(first_time, int'(latency), 5), "first trigger planned");
+    `NBK_CHECK(plan_trigger(second_time, int'(latency) + 1, 6), "second trigger planned");
+    while (cycle < second_time + int'(post) + 10) begin
+      step(1'b0);
+      if (edge_cycle(cycle, first_time) || edge_cycle(cycle, second_time))
+        add_hit(int'(cycle % 64), 1);
+    end
+    finish_run();
+    `NBK_CHECK_EQ(model_accepted, 1, "trigger aged exactly L accepted");
+    `NBK_CHECK_EQ(model_late, 1, "trigger aged L + 1 late");
+    `NBK_CHECK_EQ(tagged_emitted, 3, "edge hits tagged");
+  endtask
+
+  task automatic test_quiet();
+    longint present;
+    start_run(NBK_READOUT_TRIGGERED, 32'h0800_0000);
+    quiet          = 1'b1;
+    hit_per_mille  = 0;
+    trig_per_mille = 0;
+    ready_percent  = 90;
+    present        = cycle + NBK_G_CYCLES + int'(latency) + 10;
+    for (int k = 0; k < 24; k++) begin
+      int age = $urandom_range(int'(latency));
+      int transit = $urandom_range(NBK_G_CYCLES - 24);
+      `NBK_CHECK(plan_trigger(present - age - transit, age, next_id, transit),
+                 "quiet trigger planned");
+      next_id = (next_id + 1) % 128;
+      present = present + TRIG_SPACING + $urandom_range(30);
+    end
+    while (cycle < last_planned + 50) step(1'b0);
+    finish_run();
+    `NBK_CHECK_EQ(model_accepted, 24, "every trigger accepted on a quiet chip");
+    `NBK_CHECK_EQ(pulse_busy, 0, "no trigger busy on a quiet chip");
+  endtask
+
+  task automatic test_wrap();
+    int straddled = 0;
+    pre  <= 13'd200;
+    post <= 16'd1500;
+    start_run(NBK_READOUT_TRIGGERED, 32'hFFFF_FFFF - 32'd6000);
+    hit_per_mille  = 100;
+    trig_per_mille = 10;
+    run_random(16000);
+    foreach (accepted[k])
+      if (accepted[k].time_value - 32'(pre) > accepted[k].time_value + 32'(post)) straddled++;
+    $display("wrap: %0d accepted windows contain the counter wrap", straddled);
+    `NBK_CHECK(straddled > 0, "a window contains the counter wrap");
+    `NBK_CHECK_EQ(markers_emitted, 1, "time marker at the wrap");
+  endtask
+
+  task automatic test_held();
+    start_run(NBK_READOUT_COMBINED, 32'h4000_0000);
+    hit_per_mille  = 80;
+    trig_per_mille = 8;
+    late_percent   = 0;
+    hold_start     = cycle + 3000;
+    hold_end       = cycle + 8000;
+    run_random(14000);
+    `NBK_CHECK(definite_busy > 0, "output hold made a trigger busy");
+    $display("held: %0d busy triggers, %0d of them while the slot could not have retired",
+             model_busy, definite_busy);
+  endtask
+
+  task automatic test_dropruns(logic [1:0] mode);
+    start_run(mode, 32'h2000_0000);
+    hit_per_mille        = 40;
+    run_per_mille        = 8;
+    buffer_run_per_mille = 1;
+    buffer_span_max      = 1500;
+    trig_per_mille       = 12;
+    late_percent         = 0;
+    run_random(30000);
+    `NBK_CHECK(runs_emitted > 0 || mode == NBK_READOUT_TRIGGERED,
+               "drop runs left in combined mode");
+    `NBK_CHECK(straddled_runs > 0, "a drop run straddled a window edge");
+    $display("dropruns: %0d runs straddled a window edge", straddled_runs);
+  endtask
+
+  task automatic test_sync();
+    start_run(NBK_READOUT_TRIGGERED, 32'h0300_0000);
+    hit_per_mille  = 120;
+    trig_per_mille = 12;
+    late_percent   = 5;
+    repeat (3000) step(1'b1);
+    step(1'b1, 1'b1, 32'($urandom_range(200000)) - 32'd100000);
+    repeat (100) step(1'b1);
+    step(1'b1, 1'b1, -32'($urandom_range(5000)));
+    repeat (3000) step(1'b1);
+    step(1'b1, 1'b1, 32'h0100_0000);
+    run_random(4000);
+    `NBK_CHECK_EQ(sync_markers_emitted, 3, "sync markers left");
+    `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+    $display("sync: %0d hits tagged by a trigger of another epoch", cross_epoch_tags);
+  endtask
+
+  initial begin
+    seed                    = nbk_tb_pkg::tb_seed();
+    nbk_tb_pkg::error_limit = 200;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($test$plusargs("count_samples")) count_samples = 1'b1;
+    foreach (slot_owner[i]) slot_owner[i] = -1;
+    case (test_name)
+      "wrap":    test_wrap();
+      "exact_L": test_exact_latency();
+      "quiet":   test_quiet();
+      "held":    test_held();
+      "dropruns": begin
+        test_dropruns(NBK_READOUT_TRIGGERED);
+        test_dropruns(NBK_READOUT_COMBINED);
+      end
+      "random": begin
+        latency <= 14'd600;
+        pre     <= 13'd100;
+        post    <= 16'd300;
+        start_run(NBK_READOUT_TRIGGERED, $urandom);
+        hit_per_mille  = 150;
+        trig_per_mille = 10;
+        run_per_mille  = 2;
+        run_random(30000);
+        `NBK_CHECK(ring_turned_hits > 0, "a tagged hit where ring order differs from slot order");
+        start_run(NBK_READOUT_COMBINED, $urandom);
+        run_random(30000);
+        start_run(NBK_READOUT_STREAM, $urandom);
+        run_random(8000);
+      end
+      "sync":    test_sync();
+      default:   `NBK_ERROR({"unknown test ", test_name});
+    endcase
+    `NBK_FINISH;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+# Merge smoke test: random heads with equal stamps, a wrap and a sync
+
+BENCHES += merge_design
+BENCH_merge_design_F := dv/merge_design/merge_design_tb.f
+BENCH_merge_design_TOP := nbk_merge_design_tb
+
+TESTS += merge_design_smoke
+TEST_merge_design_smoke_BENCH := merge_design
+TEST_merge_design_smoke_ARGS := +seed=6 +cycles=20000 +timeout=200000
