@@ -678,8 +678,9 @@ rate.
 Hit buffer
 ~~~~~~~~~~
 
-The buffer holds 2,048 records of 64 bits in two single-port banks. It takes
-one record per cycle. When four or fewer entries are free, it takes no more
+The buffer holds 2,048 records of 64 bits in two single-port banks, and up to
+three more in its output stage. It takes one record per cycle. Free entries
+are counted in the banks only. When four or fewer entries are free, it takes no more
 hits: they are dropped, counted in ``BUF_DROPS`` and folded into a pending
 buffer run (first stamp, last stamp, count). Markers are always taken while
 any entry is free. A pending run is written at its place in the stream once

@@ -250,6 +250,7 @@ localparam integer NBK_BUFFER_DEPTH = 2048;
 localparam integer NBK_BUFFER_ADDR_W = 11;
 localparam integer NBK_BANK_ADDR_W = 10;
 localparam integer NBK_BUFFER_RESERVED = 4;
+localparam integer NBK_BUFFER_OUTPUT_STAGE = 3;
 
 // Trigger table
 localparam integer NBK_TRIG_SLOTS = 8;
