@@ -1,5 +1,5 @@
 // Directed router test: bootstrap, routing, commands, flow control, WRR,
-// hold, failover and port reset
+// hold, failover, port reset and a packet waiting through a failover
 module nbk_router_design_tb;
 
   import nbk_tb_pkg::*;
@@ -397,10 +397,17 @@ module nbk_router_design_tb;
     rx_packet(0, own, NBK_KIND_CTRL);
     expect_command(own, 2'd0, "own command");
 
+    // A flooded command stays queued until every transmitter has taken it
+    m_tx_ready[3] = 1'b0;
     rx_packet(0, other, NBK_KIND_CTRL);
     copy = with_hop(NBK_KIND_CTRL, other, 5'd2);
     expect_tx(1, copy, NBK_KIND_CTRL, "flooded command");
+    cycles(10);
+    `NBK_CHECK_EQ(cmdq_level[0+:3], 3'd1, "flooded command queued while a transmitter is busy");
+    m_tx_ready[3] = 1'b1;
     expect_tx(3, copy, NBK_KIND_CTRL, "flooded command");
+    cycles(3);
+    `NBK_CHECK_EQ(cmdq_level[0+:3], 3'd0, "flooded command leaves after the last transmitter");
 
     rx_packet(0, broadcast, NBK_KIND_CTRL);
     expect_command(broadcast, 2'd0, "broadcast executed");
@@ -433,36 +440,36 @@ module nbk_router_design_tb;
   task automatic phase_flow_control();
     int level;
     m_tx_ready[0] = 1'b0;
-    // The first packet moves on to the output register, the others stay
+    // Nothing is offered to a busy transmitter, so every packet stays queued
     for (int index = 0; index < 8; index++) begin
       rx_sop(2);
       cycles(1);
-      level = (index == 0) ? 1 : index;
+      level = index + 1;
       `NBK_CHECK_EQ(fifo_level[8+:4], 4'(level), $sformatf("level after SOP %0d", index + 1));
       `NBK_CHECK_EQ(fc_xoff[2], (level >= 6), $sformatf("XOFF after SOP %0d", index + 1));
-      `NBK_CHECK_EQ(resends[2], (index >= 7) ? index - 6 : 0, "resend per SOP while XOFF");
+      `NBK_CHECK_EQ(resends[2], (index >= 6) ? index - 5 : 0, "resend per SOP while XOFF");
+      `NBK_CHECK_EQ(m_tx_valid[0], 1'b0, "no offer while the transmitter is busy");
       rx_end(2, make_hit(5'd0, 7'd40, 16'(index)), NBK_KIND_HIT, 1'b1);
       cycles(1);
     end
-    rx_packet(2, make_hit(5'd0, 7'd40, 16'd98), NBK_KIND_HIT);
     `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "FIFO full");
     `NBK_CHECK_EQ(overflows[2], 0, "no overflow yet");
     rx_packet(2, make_hit(5'd0, 7'd40, 16'd99), NBK_KIND_HIT);
     cycles(2);
     `NBK_CHECK_EQ(overflows[2], 1, "overflow at a full FIFO");
     // Drain one packet at a time, XON again at 4
-    for (int index = 0; index < 9; index++) begin
+    for (int index = 0; index < 8; index++) begin
       m_tx_ready[0] = 1'b1;
       cycles(1);
       m_tx_ready[0] = 1'b0;
       cycles(2);
-      `NBK_CHECK_EQ(fifo_level[8+:4], 4'(index == 8 ? 0 : 7 - index), "level while draining");
+      `NBK_CHECK_EQ(fifo_level[8+:4], 4'(7 - index), "level while draining");
       `NBK_CHECK_EQ(fc_xoff[2], (fifo_level[8+:4] > 4'd4), $sformatf(
                     "receive state at level %0d", fifo_level[8+:4]));
     end
-    `NBK_CHECK_EQ(tx_seen[0].size(), 9, "drained packets");
-    for (int index = 0; index < 9; index++) begin
-      logic [63:0] expected = make_hit(5'd0, 7'd40, 16'(index == 8 ? 98 : index));
+    `NBK_CHECK_EQ(tx_seen[0].size(), 8, "drained packets");
+    for (int index = 0; index < 8; index++) begin
+      logic [63:0] expected = make_hit(5'd0, 7'd40, 16'(index));
       `NBK_CHECK_EQ(tx_seen[0][index].data, with_hop(NBK_KIND_HIT, expected, 5'd1), "drain order");
     end
     tx_seen[0].delete();
@@ -502,11 +509,13 @@ module nbk_router_design_tb;
     int          source;
     int          step;
     logic [63:0] packet;
-    weight        = {8'd2, 8'd0, 8'd3, 8'd1};
-    m_tx_ready[0] = 1'b0;
-    remaining     = '{4, 0, 5, 6, 6};
-    // Port 1 first: its packet goes straight to the output register
+    weight    = {8'd2, 8'd0, 8'd3, 8'd1};
+    remaining = '{4, 0, 5, 6, 6};
+    // Port 1 first, taken at once, which starts a turn of port 1
     rx_packet(1, make_hit(5'd0, 7'd1, 16'h0100), NBK_KIND_HIT);
+    expect_tx(0, with_hop(NBK_KIND_HIT, make_hit(5'd0, 7'd1, 16'h0100), 5'd1), NBK_KIND_HIT,
+              "WRR first pick");
+    m_tx_ready[0] = 1'b0;
     for (int index = 1; index < 7; index++) begin
       for (int port = 1; port < 4; port++) begin
         if (port != 1 || index < 6) begin
@@ -521,7 +530,7 @@ module nbk_router_design_tb;
     // Model state after the first pick of port 1 (weight 3)
     current = 2;
     credit  = 2;
-    for (step = 0; step < 22; step++) begin
+    for (step = 0; step < 21; step++) begin
       m_tx_ready[0] = 1'b1;
       cycles(1);
       m_tx_ready[0] = 1'b0;
@@ -532,24 +541,20 @@ module nbk_router_design_tb;
       end
       packet = tx_seen[0].pop_front().data;
       source = (packet[58:52] == 7'd5) ? 0 : int'(packet[58:52]) + 1;
-      if (step == 0) begin
-        expected = 2;
+      if (remaining[current] != 0 && credit != 0) begin
+        credit--;
       end else begin
-        if (remaining[current] != 0 && credit != 0) begin
-          credit--;
-        end else begin
-          for (int offset = 1; offset <= 5; offset++) begin
-            if (remaining[(current+offset)%5] != 0) begin
-              current = (current + offset) % 5;
-              break;
-            end
+        for (int offset = 1; offset <= 5; offset++) begin
+          if (remaining[(current+offset)%5] != 0) begin
+            current = (current + offset) % 5;
+            break;
           end
-          credit = (current == 0) ? 0 : int'(weight[(current-1)*8+:8]);
-          if (credit != 0) credit--;
         end
-        expected = current;
-        remaining[current]--;
+        credit = (current == 0) ? 0 : int'(weight[(current-1)*8+:8]);
+        if (credit != 0) credit--;
       end
+      expected = current;
+      remaining[current]--;
       `NBK_CHECK_EQ(source, expected, $sformatf("WRR step %0d source", step));
     end
     m_tx_ready[0] = 1'b1;
@@ -651,14 +656,17 @@ module nbk_router_design_tb;
     rx_packet(1, make_hit(5'd0, 7'd60, 16'hE0), NBK_KIND_HIT);
     rx_packet(1, make_hit(5'd0, 7'd60, 16'hE1), NBK_KIND_HIT);
     rx_packet(1, make_hit(5'd0, 7'd60, 16'hE2), NBK_KIND_HIT);
-    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd2, "two queued behind the output register");
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd3, "three queued behind a busy transmitter");
     port_rst[1] = 1'b1;
     cycles(2);
     `NBK_CHECK_EQ(fifo_level[4+:4], 4'd0, "port reset clears the FIFO");
     port_rst[1]   = 1'b0;
     m_tx_ready[3] = 1'b1;
-    expect_tx(3, with_hop(NBK_KIND_HIT, make_hit(5'd0, 7'd60, 16'hE0), 5'd1), NBK_KIND_HIT,
-              "packet taken before the reset");
+    cycles(20);
+    `NBK_CHECK_EQ(tx_seen[3].size(), 0, "nothing left of the cleared FIFO");
+    rx_packet(1, make_hit(5'd0, 7'd60, 16'hE3), NBK_KIND_HIT);
+    expect_tx(3, with_hop(NBK_KIND_HIT, make_hit(5'd0, 7'd60, 16'hE3), 5'd1), NBK_KIND_HIT,
+              "packet after the reset");
     // A reset of the upstream port moves the route
     port_rst[3] = 1'b1;
     cycles(3);
@@ -667,6 +675,57 @@ module nbk_router_design_tb;
     port_rst[3] = 1'b0;
     cycles(40);
     for (int port = 0; port < 4; port++) tx_seen[port].delete();
+  endtask
+
+  // A packet that waits for a busy transmitter at failover follows the route.
+  // The flush marker that the old transmitter never took is dropped at the
+  // release, so nothing at all reaches the old port.
+  task automatic phase_waiting_packet();
+    logic [63:0] report = make_packet(
+        NBK_KIND_CTRL, 5'd0, 7'd5, {NBK_SUB_ERROR, NBK_ERR_FAILOVER, 6'd3, 16'd1, 15'd0}
+    );
+    logic [63:0] waiting = make_hit(5'd0, 7'd53, 16'hF0);
+    logic [63:0] later = make_hit(5'd0, 7'd53, 16'hF1);
+    logic [63:0] first_reply = make_reply(NBK_REG_ROUTE, 32'h00C);
+    logic [63:0] second_reply = make_reply(NBK_REG_ROUTE, 32'h00C);
+
+    // Leave the hold of the port reset phase, upstream stays on port 2
+    reply_due = 1;
+    write_route(4'b1100, 1'b0);
+    cycles(1);
+    local_replies.push_back(local_packet(first_reply, NBK_KIND_CTRL));
+    reply_due = 0;
+    expect_tx(2, first_reply, NBK_KIND_CTRL, "release reply before the waiting test");
+    `NBK_CHECK_EQ(upstream_port, 2'd2, "upstream before the waiting test");
+
+    m_tx_ready[2] = 1'b0;
+    rx_packet(1, waiting, NBK_KIND_HIT);
+    cycles(5);
+    `NBK_CHECK_EQ(m_tx_valid[2], 1'b0, "waiting packet not offered to a busy transmitter");
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "waiting packet stays in its FIFO");
+    rx_locked[2] = 1'b0;
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_port, 2'd3, "failover to port 3");
+    `NBK_CHECK_EQ(hold_active, 1'b1, "failover enters hold");
+    expect_tx(3, report, NBK_KIND_CTRL, "FAILOVER report on the new port");
+    rx_packet(1, later, NBK_KIND_HIT);
+    cycles(30);
+    `NBK_CHECK_EQ(tx_seen[3].size(), 0, "held after failover");
+
+    reply_due = 1;
+    write_route(4'b1100, 1'b0);
+    cycles(1);
+    local_replies.push_back(local_packet(second_reply, NBK_KIND_CTRL));
+    reply_due = 0;
+    expect_tx(3, second_reply, NBK_KIND_CTRL, "release reply on the new port");
+    expect_tx(3, with_hop(NBK_KIND_HIT, waiting, 5'd1), NBK_KIND_HIT,
+              "waiting packet on the new port");
+    expect_tx(3, with_hop(NBK_KIND_HIT, later, 5'd1), NBK_KIND_HIT, "later packet on the new port");
+    m_tx_ready[2] = 1'b1;
+    cycles(20);
+    `NBK_CHECK_EQ(tx_seen[2].size(), 0, "flush marker dropped at the release");
+    rx_locked[2] = 1'b1;
+    expect_quiet("waiting packet");
   endtask
 
   initial begin
@@ -683,6 +742,7 @@ module nbk_router_design_tb;
     phase_route_change();
     phase_failover();
     phase_port_reset();
+    phase_waiting_packet();
     `NBK_FINISH;
   end
 

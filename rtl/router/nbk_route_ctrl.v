@@ -6,6 +6,7 @@
 // once on failover, and ends with a ROUTE write that clears hold. After the
 // release the local source is kept closed for a few cycles and then served
 // alone until it has sent a reply, so the reply to the releasing write leads.
+// A flush marker that the transmitter has not taken by the release is dropped.
 module nbk_route_ctrl #(
     parameter integer RELEASE_GUARD_CYCLES = 6
 ) (
@@ -27,6 +28,7 @@ module nbk_route_ctrl #(
     output wire [1:0] upstream_port,
     output wire       hold_active,
     output wire       release_wait,
+    output wire       upstream_stop,
     output wire       local_open_next,
 
     output wire       upstream_change,
@@ -181,12 +183,13 @@ module nbk_route_ctrl #(
         release_wait_reg <= 1'b0;
       end
 
-      // Flush marker for the old port, dropped if that port is reset
+      // Flush marker for the old port, dropped at a reset of that port or at
+      // the release
       if (failover) begin
         flush_reg      <= !port_rst[port_reg];
         flush_port_reg <= port_reg;
         flush_new_reg  <= successor;
-      end else if (flush_taken || port_rst[flush_port_reg]) begin
+      end else if (flush_taken || port_rst[flush_port_reg] || released) begin
         flush_reg <= 1'b0;
       end
 
@@ -209,12 +212,15 @@ module nbk_route_ctrl #(
   assign upstream_port   = port_reg;
   assign hold_active     = hold_reg;
   assign release_wait    = release_wait_reg;
+  // Close the upstream input in the failover cycle itself, because hold and
+  // the new port are seen only from the next edge
+  assign upstream_stop   = failover;
   assign local_open_next = !hold_next && (guard_next == {GUARD_W{1'b0}});
   assign upstream_change = change_reg;
   assign upstream_old    = old_reg;
   assign upstream_new    = port_reg;
   assign failover_event  = failover_reg;
-  assign flush_valid     = flush_reg;
+  assign flush_valid     = flush_reg && !released;
   assign flush_port      = flush_port_reg;
   assign flush_new       = flush_new_reg;
   assign report_valid    = report_reg;

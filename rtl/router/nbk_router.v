@@ -2,9 +2,10 @@
 //
 // Each port queues upstream-bound packets in its data FIFO and commands in its
 // command queue. A weighted round-robin feeds the upstream port from the local
-// slot and the data FIFOs, commands are executed or flooded downstream one at
-// a time, and every port has one output register in front of its transmitter.
-// Route selection, hold and failover live in nbk_route_ctrl.
+// slot and the data FIFOs, and commands are executed or flooded downstream one
+// at a time. Packets stay in their inputs until a transmitter takes them, so a
+// packet is bound to a port only when it is handed over. Route selection, hold
+// and failover live in nbk_route_ctrl.
 module nbk_router (
     input wire clk,
     input wire rst,
@@ -119,16 +120,20 @@ module nbk_router (
   reg     [        NBK_PORT_W-1:0] local_port_reg;
   reg                              local_mark_reg;
 
-  // Output registers
-  reg     [             PORTS-1:0] out_valid_reg;
-  reg     [      NBK_PACKET_W-1:0] out_data_reg                    [0:PORTS-1];
-  reg     [        NBK_KIND_W-1:0] out_kind_reg                    [0:PORTS-1];
-
-  reg     [             PORTS-1:0] load_flush;
-  reg     [             PORTS-1:0] load_report;
-  reg     [             PORTS-1:0] load_forward;
-  reg     [             PORTS-1:0] load_direct;
-  reg                              load_upstream;
+  // Transmit offers
+  reg     [             PORTS-1:0] pick_flush;
+  reg     [             PORTS-1:0] pick_report;
+  reg     [             PORTS-1:0] pick_forward;
+  reg     [             PORTS-1:0] pick_upstream;
+  reg     [             PORTS-1:0] pick_direct;
+  wire    [             PORTS-1:0] tx_open = m_tx_ready & ~port_rst;
+  wire    [             PORTS-1:0] take_flush;
+  wire    [             PORTS-1:0] take_report;
+  wire    [             PORTS-1:0] take_forward;
+  wire    [             PORTS-1:0] take_upstream;
+  wire    [             PORTS-1:0] take_direct;
+  wire                             upstream_taken;
+  wire                             upstream_stop;
   reg     [      NBK_PACKET_W-1:0] upstream_data;
   reg     [        NBK_KIND_W-1:0] upstream_kind;
 
@@ -185,7 +190,7 @@ module nbk_router (
       .m_cmd_data    (m_cmd_data),
       .m_cmd_port    (m_cmd_port),
       .forward_valid (forward_valid),
-      .forward_taken (load_forward),
+      .forward_taken (take_forward),
       .forward_packet(forward_packet),
       .hop_kill_event(command_hop_kill)
   );
@@ -195,7 +200,7 @@ module nbk_router (
       (local_data_reg[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY);
   wire direct_mode = !up_valid && !hold_now && local_valid_reg;
   wire local_discard = direct_mode && (!local_port_valid_reg || port_rst[local_port_reg]);
-  wire local_take = (load_upstream && grant[0]) || (load_direct != {PORTS{1'b0}}) || local_discard;
+  wire local_take = (upstream_taken && grant[0]) || (take_direct != {PORTS{1'b0}}) || local_discard;
 
   // Route control
   nbk_route_ctrl u_route_ctrl (
@@ -208,12 +213,13 @@ module nbk_router (
       .port_rst       (port_rst),
       .mark_sent      (local_take && local_mark_reg),
       .reply_sent     (local_take && local_is_reply),
-      .flush_taken    (load_flush != {PORTS{1'b0}}),
-      .report_taken   (load_report != {PORTS{1'b0}}),
+      .flush_taken    (take_flush != {PORTS{1'b0}}),
+      .report_taken   (take_report != {PORTS{1'b0}}),
       .upstream_valid (up_valid),
       .upstream_port  (up_port),
       .hold_active    (hold_now),
       .release_wait   (release_wait),
+      .upstream_stop  (upstream_stop),
       .local_open_next(local_open_next),
       .upstream_change(upstream_change),
       .upstream_old   (upstream_old),
@@ -236,7 +242,7 @@ module nbk_router (
       .rst    (rst),
       .request(request),
       .weight (weight),
-      .advance(load_upstream),
+      .advance(upstream_taken),
       .grant  (grant)
   );
 
@@ -271,33 +277,43 @@ module nbk_router (
       .crc (report_crc)
   );
 
-  // Output loads, by priority: flush marker, FAILOVER report, forwarded
-  // command, upstream traffic, local packet on its own port
-  wire [PORTS-1:0] out_free = (~out_valid_reg | m_tx_ready) & ~port_rst;
+  // Source of each port, by priority: flush marker, FAILOVER report,
+  // forwarded command, upstream packet, local packet on its own port
+  wire upstream_open = !hold_now && !upstream_stop && (grant != {(PORTS + 1) {1'b0}});
 
-  always @* begin : output_loads
+  always @* begin : port_pick
     integer port_index;
-    load_flush    = {PORTS{1'b0}};
-    load_report   = {PORTS{1'b0}};
-    load_forward  = {PORTS{1'b0}};
-    load_direct   = {PORTS{1'b0}};
-    load_upstream = 1'b0;
+    pick_flush    = {PORTS{1'b0}};
+    pick_report   = {PORTS{1'b0}};
+    pick_forward  = {PORTS{1'b0}};
+    pick_upstream = {PORTS{1'b0}};
+    pick_direct   = {PORTS{1'b0}};
     for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
-      if (out_free[port_index]) begin
-        if (flush_valid && (flush_port == port_index[NBK_PORT_W-1:0])) begin
-          load_flush[port_index] = 1'b1;
-        end else if (report_valid && (report_port == port_index[NBK_PORT_W-1:0])) begin
-          load_report[port_index] = 1'b1;
-        end else if (forward_valid[port_index]) begin
-          load_forward[port_index] = 1'b1;
-        end else if (up_valid && (up_port == port_index[NBK_PORT_W-1:0])) begin
-          load_upstream = !hold_now && (grant != {(PORTS + 1) {1'b0}});
-        end else if (direct_mode && local_port_valid_reg && (local_port_reg == port_index[NBK_PORT_W-1:0])) begin
-          load_direct[port_index] = 1'b1;
-        end
+      if (flush_valid && (flush_port == port_index[NBK_PORT_W-1:0])) begin
+        pick_flush[port_index] = 1'b1;
+      end else if (report_valid && (report_port == port_index[NBK_PORT_W-1:0])) begin
+        pick_report[port_index] = 1'b1;
+      end else if (forward_valid[port_index]) begin
+        pick_forward[port_index] = 1'b1;
+      end else if (up_valid && (up_port == port_index[NBK_PORT_W-1:0])) begin
+        pick_upstream[port_index] = upstream_open;
+      end else if (direct_mode && local_port_valid_reg && (local_port_reg == port_index[NBK_PORT_W-1:0])) begin
+        pick_direct[port_index] = 1'b1;
       end
     end
   end
+
+  // A packet is offered only in a cycle where the transmitter is ready, so it
+  // is taken in the cycle it appears. An offer that waited would have to be
+  // withdrawn when the upstream port changes, which the stream rules forbid.
+  assign take_flush     = pick_flush & tx_open;
+  assign take_report    = pick_report & tx_open;
+  assign take_forward   = pick_forward & tx_open;
+  assign take_upstream  = pick_upstream & tx_open;
+  assign take_direct    = pick_direct & tx_open;
+  assign upstream_taken = take_upstream != {PORTS{1'b0}};
+
+  assign m_tx_valid     = take_flush | take_report | take_forward | take_upstream | take_direct;
 
   // Granted upstream input
   always @* begin : upstream_select
@@ -312,58 +328,37 @@ module nbk_router (
     end
   end
 
-  assign data_ready = grant[PORTS:1] & {PORTS{load_upstream}};
+  assign data_ready = grant[PORTS:1] & {PORTS{upstream_taken}};
 
-  // Output registers
-  always @(posedge clk) begin : output_valid
-    integer port_index;
-    if (rst) begin
-      out_valid_reg <= {PORTS{1'b0}};
-    end else begin
-      for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
-        if (port_rst[port_index]) begin
-          out_valid_reg[port_index] <= 1'b0;
-        end else if (load_flush[port_index] || load_report[port_index] ||
-                     load_forward[port_index] || load_direct[port_index] ||
-                     (load_upstream && (up_port == port_index[NBK_PORT_W-1:0]))) begin
-          out_valid_reg[port_index] <= 1'b1;
-        end else if (m_tx_ready[port_index]) begin
-          out_valid_reg[port_index] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : output_data
-    integer port_index;
-    for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
-      if (load_flush[port_index]) begin
-        out_data_reg[port_index] <= {flush_header, flush_crc};
-        out_kind_reg[port_index] <= NBK_KIND_CTRL;
-      end else if (load_report[port_index]) begin
-        out_data_reg[port_index] <= {report_header, report_crc};
-        out_kind_reg[port_index] <= NBK_KIND_CTRL;
-      end else if (load_forward[port_index]) begin
-        out_data_reg[port_index] <= forward_packet;
-        out_kind_reg[port_index] <= NBK_KIND_CTRL;
-      end else if (load_upstream && (up_port == port_index[NBK_PORT_W-1:0])) begin
-        out_data_reg[port_index] <= upstream_data;
-        out_kind_reg[port_index] <= upstream_kind;
-      end else if (load_direct[port_index]) begin
-        out_data_reg[port_index] <= local_data_reg;
-        out_kind_reg[port_index] <= local_kind_reg;
-      end
-    end
-  end
-
+  // Transmit data
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_out
-      assign m_tx_data[p*NBK_PACKET_W+:NBK_PACKET_W] = out_data_reg[p];
-      assign m_tx_kind[p*NBK_KIND_W+:NBK_KIND_W]     = out_kind_reg[p];
+      reg [NBK_PACKET_W-1:0] out_data;
+      reg [  NBK_KIND_W-1:0] out_kind;
+
+      always @* begin
+        if (pick_flush[p]) begin
+          out_data = {flush_header, flush_crc};
+          out_kind = NBK_KIND_CTRL;
+        end else if (pick_report[p]) begin
+          out_data = {report_header, report_crc};
+          out_kind = NBK_KIND_CTRL;
+        end else if (pick_forward[p]) begin
+          out_data = forward_packet;
+          out_kind = NBK_KIND_CTRL;
+        end else if (pick_upstream[p]) begin
+          out_data = upstream_data;
+          out_kind = upstream_kind;
+        end else begin
+          out_data = local_data_reg;
+          out_kind = local_kind_reg;
+        end
+      end
+
+      assign m_tx_data[p*NBK_PACKET_W+:NBK_PACKET_W] = out_data;
+      assign m_tx_kind[p*NBK_KIND_W+:NBK_KIND_W]     = out_kind;
     end
   endgenerate
-
-  assign m_tx_valid = out_valid_reg & ~port_rst;
 
   // Local slot
   wire local_accept = s_local_valid && local_ready_reg;

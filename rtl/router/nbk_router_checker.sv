@@ -21,8 +21,16 @@ module nbk_router_checker (
     input logic [ 11:0] cmdq_level,
     input logic [  4:0] grant,
     input logic         hold_now,
-    input logic         load_upstream,
-    input logic [  3:0] load_forward,
+    input logic         released,
+    input logic         failover_now,
+    input logic         flush_valid,
+    input logic [  3:0] take_flush,
+    input logic [  3:0] take_upstream,
+    input logic [  3:0] take_forward,
+    input logic [  3:0] data_ready,
+    input logic         local_take,
+    input logic         local_discard,
+    input logic         local_upstream,
     input logic [ 63:0] forward_packet
 );
 
@@ -75,8 +83,23 @@ module nbk_router_checker (
     assert property (@(posedge clk) disable iff (rst) port_rst[p] |=> fifo_level[p*4+:4] == 0)
     else $error("nbk_router: port %0d queue kept through a reset", p);
 
+    // Binding: a packet reaches a port only in the cycle the transmitter takes it
+    assert property (@(posedge clk) disable iff (rst) m_tx_valid[p] |-> m_tx_ready[p])
+    else $error("nbk_router: packet offered to port %0d before its transmitter was ready", p);
+
+    assert property (@(posedge clk) disable iff (rst)
+        take_upstream[p] |-> upstream_valid && upstream_port == p && !hold_now)
+    else
+      $error(
+          "nbk_router: upstream packet bound to port %0d, upstream %0d valid %0d hold %0d",
+          p,
+          upstream_port,
+          upstream_valid,
+          hold_now
+      );
+
     // Forwarded commands carry a good CRC
-    assert property (@(posedge clk) disable iff (rst) load_forward[p] |-> crc_good(
+    assert property (@(posedge clk) disable iff (rst) take_forward[p] |-> crc_good(
         NBK_KIND_CTRL, forward_packet
     ))
     else $error("nbk_router: forwarded command with a bad CRC");
@@ -106,8 +129,23 @@ module nbk_router_checker (
   ) |-> upstream_change)
   else $error("nbk_router: upstream port moved without a change pulse");
 
-  assert property (@(posedge clk) disable iff (rst) hold_now |-> !load_upstream)
+  assert property (@(posedge clk) disable iff (rst) hold_now |-> take_upstream == 4'h0)
   else $error("nbk_router: upstream packet sent during hold");
+
+  assert property (@(posedge clk) disable iff (rst) failover_now |-> take_upstream == 4'h0)
+  else $error("nbk_router: upstream packet bound to the port being left by failover");
+
+  // An upstream input leaves only with a transmitter handshake
+  assert property (@(posedge clk) disable iff (rst)
+      data_ready != 4'h0 || (local_upstream && local_take && !local_discard) |-> take_upstream != 4'h0)
+  else $error("nbk_router: upstream input popped without a transmitter handshake");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(take_upstream))
+  else $error("nbk_router: upstream packet bound to two ports");
+
+  // A flush marker not taken by the release is dropped
+  assert property (@(posedge clk) disable iff (rst) released |-> take_flush == 4'h0 ##1 !flush_valid)
+  else $error("nbk_router: flush marker kept past the release of hold");
 
   assert property (@(posedge clk) disable iff (rst) $onehot0(grant))
   else $error("nbk_router: arbiter grant not one-hot");
@@ -136,7 +174,15 @@ bind nbk_router nbk_router_checker u_router_checker (
     .cmdq_level     (cmdq_level),
     .grant          (grant),
     .hold_now       (hold_now),
-    .load_upstream  (load_upstream),
-    .load_forward   (load_forward),
+    .released       (u_route_ctrl.released),
+    .failover_now   (u_route_ctrl.failover),
+    .flush_valid    (flush_valid),
+    .take_flush     (take_flush),
+    .take_upstream  (take_upstream),
+    .take_forward   (take_forward),
+    .data_ready     (data_ready),
+    .local_take     (local_take),
+    .local_discard  (local_discard),
+    .local_upstream (grant[0]),
     .forward_packet (forward_packet)
 );
