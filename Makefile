@@ -1,0 +1,284 @@
+# Nobeoka-ROC build and test entry points
+#
+#   make lint test elab mutants   what CI runs
+#   make test T="name ..."        run only the named tests
+#   make coverage                 line and branch coverage of rtl/
+#   make model                    Murphi models in model/*.m
+#
+# A shipped build is a file list rtl/nbk_<top>.f whose top module is
+# nbk_<top>. lint and elab take every one of them; elab also takes
+# F=<file list> TOP=<module> for a single build.
+#
+# Tests are registered by fragments dv/<area>/tests.mk, which this file
+# includes. A fragment declares benches and tests:
+#
+#   BENCHES += link_tb
+#   BENCH_link_tb_F     := dv/link/link_tb.f   (RTL, checkers and testbench)
+#   BENCH_link_tb_TOP   := nbk_link_tb
+#   BENCH_link_tb_FLAGS := -Wno-WIDTH          (optional, testbench waivers)
+#   BENCH_link_tb_OPT   := -O1                 (optional, C++ optimization,
+#                                               Verilator's default is -Os)
+#
+#   TESTS += link_basic
+#   TEST_link_basic_BENCH   := link_tb
+#   TEST_link_basic_ARGS    := +seed=7 +test=basic
+#   TEST_link_basic_TIMEOUT := 300             (optional, seconds of wall clock)
+#   TEST_link_basic_XFAIL   := reason          (optional, known failure)
+#
+# A test without a bench gives TEST_<name>_CMD, a command run from the top
+# of the tree. A bench list usually takes -f rtl/common.f, -f
+# dv/common/checkers.f and the helpers in dv/common (nbk_tb_pkg.sv,
+# nbk_tb.svh, nbk_tb_watchdog.sv). A bench is compiled once by Verilator
+# with assertions on, random initial state and 1ns/1ps where a file sets no
+# timescale. A test runs with +verilator+rand+reset+2 and
+# +verilator+seed+N, where N comes from +seed=N in its arguments (1 if
+# absent). It passes when it exits 0 and its log in build/test/ has a line
+# "TEST PASSED" and no line with ERROR, %Error, FAILED or "Assertion
+# failed". An XFAIL test still runs and is reported as XFAIL or XPASS
+# without failing the run.
+
+SHELL := bash
+.DEFAULT_GOAL := test
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG ?= slang
+YOSYS ?= yosys
+RUMUR ?= rumur
+CC ?= cc
+
+TEST_TIMEOUT_DEFAULT := 600
+MODEL_TIMEOUT := 300
+COVERAGE_GOAL := 90
+
+# Verilator reuses a compiler cache when one is installed
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+SHIPPED := $(sort $(wildcard rtl/nbk_*.f))
+COMMON_MODULES := $(basename $(notdir $(wildcard rtl/common/*.v)))
+
+# .v files are Verilog-2005
+LANGUAGE_FLAGS := +1364-2005ext+v
+VERILATOR_LINT := $(VERILATOR) --lint-only --quiet -Wall $(LANGUAGE_FLAGS) rtl/lint/verilator.vlt
+SLANG_LINT := $(SLANG) --quiet --std 1364-2005 -Weverything -Werror -f rtl/lint/slang.f
+
+BENCHES :=
+TESTS :=
+include $(sort $(wildcard dv/*/tests.mk))
+
+# Mutant copies build with warnings allowed, because a mutated line may
+# change an expression width and that is not what the run is about
+VERILATOR_SIM_FLAGS := --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps $(LANGUAGE_FLAGS) rtl/lint/verilator.vlt $(if $(MUTANT),-Wno-fatal)
+
+ifdef COVERAGE
+BENCH_DIR := $(BUILD)/cov/bench
+TEST_DIR := $(BUILD)/cov/test
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+else
+BENCH_DIR := $(BUILD)/bench
+TEST_DIR := $(BUILD)/test
+endif
+
+SELECTED_TESTS := $(if $(T),$(T),$(TESTS))
+
+# Large benches are split into this many C++ units. They compile under this
+# make's job server, so JOBS bounds the compilers running at once.
+OUTPUT_GROUPS ?= $(JOBS)
+
+.PHONY: all lint lint-common elab elab-selftest test list-tests coverage model format format-check clean FORCE
+FORCE:
+
+all: lint test elab
+
+# Lint
+
+lint: lint-common
+	@if [ -z "$(SHIPPED)" ]; then \
+	  echo "lint: FAILED, no shipped build list rtl/nbk_*.f"; exit 1; \
+	fi
+	@status=0; \
+	for list in $(SHIPPED); do \
+	  top=$$(basename $$list .f); \
+	  echo "lint: $$list (top $$top)"; \
+	  $(VERILATOR_LINT) -f $$list --top-module $$top || status=1; \
+	  $(SLANG_LINT) -f $$list --top $$top || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; fi; \
+	exit $$status
+
+lint-common:
+	@status=0; \
+	for module in $(COMMON_MODULES); do \
+	  echo "lint: rtl/common/$$module.v"; \
+	  $(VERILATOR_LINT) +incdir+rtl/include rtl/common/$$module.v --top-module $$module || status=1; \
+	  $(SLANG_LINT) +incdir+rtl/include rtl/common/$$module.v --top $$module || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; fi; \
+	exit $$status
+
+# Elaboration
+
+ELAB_LISTS := $(if $(F),$(F),$(SHIPPED))
+
+elab:
+	@if [ -z "$(ELAB_LISTS)" ]; then \
+	  echo "elab: FAILED, no shipped build list rtl/nbk_*.f"; exit 1; \
+	fi
+	@mkdir -p $(BUILD)/elab
+	@status=0; \
+	for list in $(ELAB_LISTS); do \
+	  top=$(if $(TOP),$(TOP),$$(basename $$list .f)); \
+	  echo "elab: $$list (top $$top)"; \
+	  if ELAB_F=$$list ELAB_TOP=$$top $(YOSYS) -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl \
+	      > /dev/null 2>&1; then \
+	    echo "elab: $$top clean"; \
+	  else \
+	    grep -E -A12 'ERROR|Warning' $(BUILD)/elab/$$top.log | head -60; \
+	    echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Each planted fault must stop elab with its own message, and the clean
+# control case must pass
+ELAB_FAULTS := $(basename $(notdir $(wildcard dv/common/elab_faults/*.v)))
+
+elab-selftest:
+	@mkdir -p $(BUILD)/elab-selftest
+	@status=0; \
+	for fault in $(ELAB_FAULTS); do \
+	  source=dv/common/elab_faults/$$fault.v; \
+	  expected=$$(sed -n 's|^// Expect: ||p' $$source); \
+	  printf -- '-f rtl/common.f\n%s\n' $$source > $(BUILD)/elab-selftest/$$fault.f; \
+	  if $(MAKE) --no-print-directory -s elab F=$(BUILD)/elab-selftest/$$fault.f TOP=$$fault \
+	      BUILD=$(BUILD)/elab-selftest > $(BUILD)/elab-selftest/$$fault.out 2>&1; then \
+	    if [ "$$expected" = clean ]; then echo "elab-selftest: $$fault passed"; \
+	    else echo "elab-selftest: $$fault was not caught"; status=1; fi; \
+	  elif [ "$$expected" = clean ]; then \
+	    echo "elab-selftest: $$fault failed, see $(BUILD)/elab-selftest/elab/$$fault.log"; status=1; \
+	  elif ! grep -q -F "$$expected" $(BUILD)/elab-selftest/elab/$$fault.log; then \
+	    echo "elab-selftest: $$fault failed without \"$$expected\""; status=1; \
+	  else \
+	    echo "elab-selftest: $$fault caught"; \
+	  fi; \
+	done; \
+	if [ -z "$(ELAB_FAULTS)" ]; then echo "elab-selftest: no planted faults"; status=1; fi; \
+	exit $$status
+
+# Tests
+
+define BENCH_RULES
+$$(BENCH_DIR)/$(1)/sim: FORCE
+	@mkdir -p $$(BENCH_DIR)/$(1)
+	@echo "build: $(1)"
+	@if ! $$(VERILATOR) $$(VERILATOR_SIM_FLAGS) --output-groups $$(OUTPUT_GROUPS) \
+	    $$(BENCH_$(1)_FLAGS) -f $$(BENCH_$(1)_F) --top-module $$(BENCH_$(1)_TOP) \
+	    --Mdir $$(BENCH_DIR)/$(1) -o sim > $$(BENCH_DIR)/$(1)/build.log 2>&1; then \
+	  grep -E -A4 '%(Error|Warning)' $$(BENCH_DIR)/$(1)/build.log | head -60; \
+	  echo "build: $(1) FAILED, see $$(BENCH_DIR)/$(1)/build.log"; exit 1; \
+	fi
+	@if ! $$(MAKE) --no-print-directory -C $$(BENCH_DIR)/$(1) -f V$$(BENCH_$(1)_TOP).mk \
+	    $$(if $$(BENCH_$(1)_OPT),OPT_FAST=$$(BENCH_$(1)_OPT) OPT_GLOBAL=$$(BENCH_$(1)_OPT)) \
+	    >> $$(BENCH_DIR)/$(1)/build.log 2>&1; then \
+	  grep -E -B2 -A4 'error' $$(BENCH_DIR)/$(1)/build.log | head -60; \
+	  echo "build: $(1) FAILED in C++, see $$(BENCH_DIR)/$(1)/build.log"; exit 1; \
+	fi
+
+bench-$(1): $$(BENCH_DIR)/$(1)/sim
+.PHONY: bench-$(1)
+endef
+
+test_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$(TEST_$(1)_ARGS))),1)
+test_command = $(if $(TEST_$(1)_BENCH),$(BENCH_DIR)/$(TEST_$(1)_BENCH)/sim \
+  +verilator+rand+reset+2 +verilator+seed+$(call test_seed,$(1)) \
+  $(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/$(1).dat) \
+  $(TEST_$(1)_ARGS),$(TEST_$(1)_CMD))
+
+define TEST_RULES
+$$(TEST_DIR)/$(1).result: $(if $(TEST_$(1)_BENCH),$$(BENCH_DIR)/$(TEST_$(1)_BENCH)/sim) FORCE
+	@mkdir -p $$(TEST_DIR)
+	@scripts/run_test.sh $(1) $$(TEST_DIR) $(or $(TEST_$(1)_TIMEOUT),$(TEST_TIMEOUT_DEFAULT)) \
+	  "$(TEST_$(1)_XFAIL)" $$(call test_command,$(1))
+
+test-$(1): $$(TEST_DIR)/$(1).result
+.PHONY: test-$(1)
+endef
+
+$(foreach bench,$(sort $(BENCHES)),$(eval $(call BENCH_RULES,$(bench))))
+$(foreach test,$(sort $(TESTS)),$(eval $(call TEST_RULES,$(test))))
+
+# Tests run in parallel. A bench that does not build leaves its tests
+# without a result, and the summary counts them as failed.
+test:
+	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "test: FAILED, no test registered"; exit 1; fi
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(foreach test,$(SELECTED_TESTS),$(TEST_DIR)/$(test).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SELECTED_TESTS)) || true
+	@scripts/test_summary.sh $(TEST_DIR) $(SELECTED_TESTS)
+
+list-tests:
+	@printf '%s\n' $(sort $(TESTS))
+
+# Line and branch coverage of rtl/ over every test, from benches built apart
+# from the plain ones. Checkers do not count.
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1 || true
+	@mkdir -p $(BUILD)/cov
+	@rm -f $(BUILD)/cov/merged.dat
+	@data=$$(ls $(BUILD)/cov/test/*.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "coverage: FAILED, no coverage data"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(BUILD)/cov/merged.dat $$data
+	@$(PYTHON) scripts/coverage_summary.py $(BUILD)/cov/merged.dat --root rtl/ \
+	  --exclude '*_checker.sv' --goal $(COVERAGE_GOAL)
+
+# Murphi models, each cut off after five minutes
+MODELS ?= $(wildcard model/*.m)
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "model: FAILED, no model/*.m"; exit 1; fi
+	@command -v $(RUMUR) > /dev/null || { apt-get update -qq && apt-get install -y -qq rumur; }
+	@mkdir -p $(BUILD)/model
+	@status=0; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$model"; \
+	  if ! $(RUMUR) --output $(BUILD)/model/$$name.c $$model; then \
+	    echo "model: $$name FAILED to translate"; status=1; continue; \
+	  fi; \
+	  if ! $(CC) -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; then \
+	    echo "model: $$name FAILED to compile"; status=1; continue; \
+	  fi; \
+	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; \
+	  code=$$?; \
+	  tail -n 12 $(BUILD)/model/$$name.log; \
+	  if [ $$code -eq 124 ]; then \
+	    echo "model: $$name FAILED, over $(MODEL_TIMEOUT) s"; status=1; \
+	  elif [ $$code -ne 0 ]; then \
+	    echo "model: $$name FAILED, see $(BUILD)/model/$$name.log"; status=1; \
+	  else \
+	    echo "model: $$name passed"; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Mutants listed in dv/mutants/mutants.tsv
+mutants:
+	@$(PYTHON) scripts/mutants.py run
+
+# Verible formatting of the RTL, not part of CI
+FORMAT_FILES := $(wildcard rtl/*/*.v rtl/*/*.sv dv/*/*.sv)
+
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace $(FORMAT_FILES)
+
+format-check:
+	verible-verilog-format --flagfile=.verible-format --inplace --verify $(FORMAT_FILES)
+
+clean:
+	rm -rf $(BUILD)

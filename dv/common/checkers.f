@@ -1,0 +1,2 @@
+rtl/common/nbk_fifo_checker.sv
+dv/common/nbk_sram_checker.sv
