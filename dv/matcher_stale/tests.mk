@@ -1,0 +1,9 @@
+# Matcher records left undecided across a fourth sync
+
+BENCHES += matcher_stale_tb
+BENCH_matcher_stale_tb_F := dv/matcher_stale/nbk_matcher_stale_tb.f
+BENCH_matcher_stale_tb_TOP := nbk_matcher_stale_tb
+
+TESTS += matcher_stale
+TEST_matcher_stale_BENCH := matcher_stale_tb
+TEST_matcher_stale_ARGS := +seed=31 +timeout=20000
