@@ -871,9 +871,8 @@ start-of-packet on the current upstream port reserves a command queue slot,
 and on any other port a data FIFO slot. When the packet is complete the
 reservation is released and the packet is stored by its content: a command
 (subtype 6) goes to the command queue if the port is enabled for commands
-(``CMD_ENABLE``) and is dropped otherwise, and any other packet goes to the
-data FIFO, except on the upstream port, where it is dropped. These drops are
-not counted. If the queue was full at the start-of-packet, nothing is
+(``CMD_ENABLE``) and is dropped otherwise, and any other packet goes to the data FIFO, except on the upstream port,
+where it is dropped. These drops are not counted. If the queue was full at the start-of-packet, nothing is
 reserved and the packet overflows at its end unless room has appeared. A packet arriving at a full queue
 is dropped and counted (``FIFO_OVERFLOW``); flow control prevents this in
 normal operation.
@@ -985,7 +984,10 @@ flush marker of a failover whose hold it has already cleared (its port
 fields identify it). Packets lost with a dead link are counted, not
 recovered.
 
-An upstream packet is bound to a port only when it starts on the line. A
+After a failover, a local packet that the router had already taken may leave
+on the new port before the reply to the releasing write, so the controller
+must not rely on reply-first after a failover. An upstream packet is bound to
+a port only when it starts on the line. A
 packet that waits (for XON, or behind a started K-group) when the upstream
 port changes goes to the new port.
 
