@@ -167,10 +167,10 @@ same cycle are taken in the order cross, self, periodic.
   over it skips the injection), every channel in
   ``INJ_MASK`` writes one entry with stamp ``INJ_TIME``, one sample and code
   ``INJ_CODE`` without using the ADC. Injection does not need the channel to
-be enabled or idle and does not start a hold-off. The entry waits until
-every sequence of the channel with an older or equal stamp has written its
-entry, and it is written two cycles after the injection at the earliest. A
-full FIFO or an open run treats it like any other hit (it joins the run).
+  be enabled or idle and does not start a hold-off. The entry waits until
+  every sequence of the channel with an older or equal stamp has written its
+  entry, and it is written two cycles after the injection at the earliest. A
+  full FIFO or an open run treats it like any other hit (it joins the run).
 
 Channel FIFO and drop runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -931,7 +931,7 @@ copies are dropped, and the command is still executed if it is for this
 chip. Routes of up to 31 hops work with the reset value.
 
 Hold and ordered route change
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writing ``ROUTE.hold`` = 1 makes the chip stop sending upstream after the
 reply to that write, which is its last packet on the current upstream port.
@@ -1284,7 +1284,7 @@ Per-port registers sit at ``40 + 16p + i``:
    * - 6
      - PKT_OUT
      - RO
-          - packets sent, counted at the commit of the last character
+     - packets sent, counted at the commit of the last character
    * - 7
      - XOFF_TIME
      - RO
@@ -1320,7 +1320,7 @@ Per-port registers sit at ``40 + 16p + i``:
    * - F
      - KCHAR_OUT
      - RO
-          - K-characters sent other than IDLE and the three start-of-packet
+     - K-characters sent other than IDLE and the three start-of-packet
        codes, looped ones included
 
 Reset
