@@ -48,6 +48,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 YOSYS ?= yosys
 RUMUR ?= rumur
+RUMUR_FLAGS ?= --threads 2
 CC ?= cc
 
 TEST_TIMEOUT_DEFAULT := 600
@@ -69,7 +70,8 @@ SLANG_LINT := $(SLANG) --quiet --std 1364-2005 -Weverything -Werror -f rtl/lint/
 
 BENCHES :=
 TESTS :=
-include $(sort $(wildcard dv/*/tests.mk))
+include $(sort $(wildcard dv/*/tests.mk formal/tests.mk))
+include $(wildcard syn/syn.mk formal/formal.mk)
 
 # Mutant copies build with warnings allowed, because a mutated line may
 # change an expression width and that is not what the run is about
@@ -248,7 +250,7 @@ model:
 	for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
 	  echo "model: $$model"; \
-	  if ! $(RUMUR) --output $(BUILD)/model/$$name.c $$model; then \
+	  if ! $(RUMUR) $(RUMUR_FLAGS) --output $(BUILD)/model/$$name.c $$model; then \
 	    echo "model: $$name FAILED to translate"; status=1; continue; \
 	  fi; \
 	  if ! $(CC) -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; then \

@@ -1,0 +1,74 @@
+# OpenROAD flow configuration for nbk_chip on IHP SG13G2
+
+NBK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Top and channel count
+# The chip is synthesized whole at 64 channels. It is laid out unit by unit
+# (NBK_TOP), because even at 8 channels it is well past 40,000 cells.
+NBK_TOP ?= nbk_chip
+NBK_CHANNELS ?= 64
+
+export DESIGN_NAME = $(NBK_TOP)
+export DESIGN_NICKNAME = $(NBK_TOP)
+export PLATFORM = ihp-sg13g2
+
+# Sources
+nbk_expand = $(if $(1),$(foreach entry,$(shell sed -e '/^+/d' -e 's/^-f */@/' $(NBK_ROOT)/$(1)),$(if $(filter @%,$(entry)),$(call nbk_expand,$(patsubst @%,%,$(entry))),$(NBK_ROOT)/$(entry))))
+
+export VERILOG_FILES := $(call nbk_expand,rtl/nbk_chip.f)
+export VERILOG_INCLUDE_DIRS = $(NBK_ROOT)/rtl/include
+ifneq ($(filter $(NBK_TOP),nbk_chip nbk_channel_array nbk_error_collect),)
+export VERILOG_TOP_PARAMS = NUM_CHANNELS $(NBK_CHANNELS)
+endif
+export SDC_FILE = $(NBK_ROOT)/syn/constraint.sdc
+
+# Synthesis
+# -noabc leaves mapping to the flow's own ABC run on the Liberty cells, so
+# adders keep their Kogge-Stone structure instead of becoming ripple chains.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = --suppress-warnings $(NBK_ROOT)/rtl/include/nbk_defs.vh
+
+# Hit buffer macros
+SRAM_MACRO = RM_IHPSG13_1P_1024x64_c2_bm_bist
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
+export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM_MACRO).gds
+export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_fast_1p32V_m55C.lib
+
+# Corners
+export CORNERS = slow fast
+
+# Floorplan
+# The two hit buffer macros sit side by side under the top edge with their
+# pins facing down into the logic, so no pin is placed on the top edge.
+# Units without macros are sized by utilization.
+ifeq ($(NBK_TOP),nbk_chip)
+export DIE_AREA = 0 0 1760 900
+export CORE_AREA = 20 20 1740 880
+export NBK_SRAM_Y = 521.64
+else ifeq ($(NBK_TOP),nbk_hit_buffer)
+export DIE_AREA = 0 0 1760 600
+export CORE_AREA = 20 20 1740 580
+export NBK_SRAM_Y = 226.8
+else
+export CORE_UTILIZATION = 35
+export CORE_MARGIN = 20
+endif
+export MACRO_PLACEMENT_TCL = $(NBK_ROOT)/syn/macro_place.tcl
+export MACRO_PLACE_HALO = 20 20
+export PLACE_PINS_ARGS = -exclude top:*
+export PDN_TCL = $(NBK_ROOT)/syn/pdn.tcl
+
+# Place and route
+export PLACE_DENSITY ?= 0.55
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.1
+export TNS_END_PERCENT = 100
+export USE_FILL = 1
+
+# Decap cells break the kit's rule M1.b, so only plain fill cells are used
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Report of make synth or make pnr, failing on any missing or unparsed figure
+#   report.sh synth SYNTH_STAT TIMING_SLOW TIMING_FAST
+#   report.sh pnr ROUTE_LOG TIMING_SLOW TIMING_FAST
+set -u
+
+mode=$1
+source_file=$2
+slow=$3
+fast=$4
+status=0
+
+number='^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$'
+
+# Prints "name value" and fails the report when value is not a number
+figure() {
+  if [[ "$2" =~ $number ]]; then
+    printf '%-28s %s\n' "$1" "$2"
+  else
+    printf '%-28s MISSING\n' "$1"
+    status=1
+  fi
+}
+
+# Field 3 of the line "<corner> <key> <value>" in a timing file
+timing_value() {
+  awk -v key="$2" '$2 == key { print $3; exit }' "$1" 2>/dev/null
+}
+
+# Negative slack fails the layout, never the synthesis report
+slack_check() {
+  if [[ "$2" =~ $number ]] && awk -v slack="$2" 'BEGIN { exit !(slack < 0) }'; then
+    echo "$1 is negative"
+    [ "$mode" = pnr ] && status=1
+  fi
+}
+
+paths() {
+  local file=$1 delay=$2 count
+  count=$(grep -c " $delay path " "$file" 2>/dev/null)
+  if [ "${count:-0}" -lt 1 ]; then
+    echo "  MISSING"
+    status=1
+    return
+  fi
+  awk -v delay="$delay" '$2 == delay && $3 == "path" {
+    printf "  %8s  %s -> %s\n", $4, $5, $7
+  }' "$file"
+}
+
+setup_slow=$(timing_value "$slow" setup_slack)
+hold_slow=$(timing_value "$slow" hold_slack)
+setup_fast=$(timing_value "$fast" setup_slack)
+hold_fast=$(timing_value "$fast" hold_slack)
+
+echo "Summary"
+if [ "$mode" = synth ]; then
+  cells=$(awk '$NF == "cells" { print $1; exit }' "$source_file" 2>/dev/null)
+  area=$(awk '/Chip area for module/ { print $NF; exit }' "$source_file" 2>/dev/null)
+  macros=$(awk '/RM_IHPSG13_1P_1024x64_c2_bm_bist/ { print $1; exit }' "$source_file" 2>/dev/null)
+  figure "cells" "$cells"
+  figure "area_um2" "$area"
+  figure "sram_macros" "$macros"
+else
+  drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$source_file" 2>/dev/null | tail -n 1)
+  unrouted=$(timing_value "$slow" unrouted_nets)
+  figure "route_drc_violations" "$drc"
+  figure "unrouted_nets" "$unrouted"
+  [ "${drc:-1}" = 0 ] || status=1
+  [ "${unrouted:-1}" = 0 ] || status=1
+fi
+figure "setup_slack_slow_ns" "$setup_slow"
+figure "hold_slack_fast_ns" "$hold_fast"
+figure "setup_slack_fast_ns" "$setup_fast"
+figure "hold_slack_slow_ns" "$hold_slow"
+echo
+
+slack_check "setup slack at slow" "$setup_slow"
+slack_check "hold slack at fast" "$hold_fast"
+slack_check "setup slack at fast" "$setup_fast"
+slack_check "hold slack at slow" "$hold_slow"
+
+echo "Worst setup paths at slow (slack ns, start -> end)"
+paths "$slow" max
+echo
+echo "Worst hold paths at fast (slack ns, start -> end)"
+paths "$fast" min
+
+exit $status
