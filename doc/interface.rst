@@ -905,8 +905,11 @@ Command handling
 A command whose chip ID is this chip's ID or 127 is executed. A command for another chip, and every broadcast, is forwarded on every
 downstream port except the one it came in on.
 Commands are taken from the ports' command queues one at a time, in
-round-robin order over the ports. A command is executed in one cycle and its
-reply enters the packet builder's reply queue. A forwarded command leaves the
+round-robin order over the ports. Configuration takes a command every 4 cycles. A command taken in cycle *n*
+is executed in cycle *n* + 2: a write changes its register at the end of that
+cycle, and a read samples its register there. The reply can leave
+configuration from cycle *n* + 4, and the action pulses of ``ACTION`` and
+``ROUTE`` start in that cycle too. A forwarded command leaves the
 queue once every downstream transmitter has taken it.
 
 Weighted round-robin

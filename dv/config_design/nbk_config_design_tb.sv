@@ -36,7 +36,13 @@ module nbk_config_design_tb;
   localparam byte unsigned ADDR_LAST_DELTA = 8'h37;
   localparam byte unsigned ADDR_PORT_BASE = 8'h40;
 
-  // Design figures that the specification does not give yet
+  // Design figures that the specification does not give yet. A command
+  // taken in cycle n executes in cycle n + EXECUTE_DELAY, its action pulses
+  // come PULSE_DELAY cycles after that, and the next command is taken
+  // COMMAND_INTERVAL cycles after it at the earliest.
+  localparam int EXECUTE_DELAY = 2;
+  localparam int PULSE_DELAY = 2;
+  localparam int COMMAND_INTERVAL = 4;
   localparam int CHANNEL_COUNTER_MAX = 32'h0000_FFFF;
   localparam int LINK_RESET_DELAY = 4096;
   localparam int LINK_RESET_CYCLES = 64;
@@ -309,6 +315,15 @@ module nbk_config_design_tb;
   bit                    expect_probe_all;
   bit                    expect_clear;
 
+  // Action pulses of the commands executed in the last cycles, newest first
+  typedef struct packed {
+    bit route_write;
+    bit [3:0] probe;
+    bit probe_all;
+    bit clear;
+  } pulses_t;
+  pulses_t planned_pulses[PULSE_DELAY];
+
   typedef struct {
     bit [40:0] payload;
     bit port_valid;
@@ -414,58 +429,78 @@ module nbk_config_design_tb;
         default:   ;
       endcase
       if (command.addr == ADDR_ACTION) begin
-        expect_probe     = command.data[3:0];
-        expect_probe_all = command.data[5];
-        clear_now        = command.data[4];
+        planned_pulses[0].probe     = command.data[3:0];
+        planned_pulses[0].probe_all = command.data[5];
+        clear_now                   = command.data[4];
       end
       if (command.addr == ADDR_LINK_RESET) reply.link_reset = command.data[3:0];
-      if (command.addr == ADDR_ROUTE) expect_route_write = 1;
+      if (command.addr == ADDR_ROUTE) planned_pulses[0].route_write = 1;
     end
     reply.payload = {command.addr, value, error};
     expected_replies.push_back(reply);
   endtask
 
+  // Commands taken and not yet executed, with their execute cycles
+  command_t              in_flight    [  $];
+  longint unsigned       in_flight_due[  $];
+
   // Scoreboard, updated at every edge with the values of the cycle ending
-  command_t          live_command;
-  int unsigned       next_reg     [256];
-  bit          [3:0] enable_moved;
+  command_t              live_command;
+  bit                    live;
+  int unsigned           next_reg     [256];
+  bit              [3:0] enable_moved;
 
   always @(posedge clk) begin
     if (rst) begin
       cycle <= 0;
     end else begin
       bit clear_now;
-      clear_now          = 0;
-      next_reg           = model_reg;
-      expect_route_write = 0;
-      expect_probe       = 0;
-      expect_probe_all   = 0;
+      clear_now = 0;
+      next_reg  = model_reg;
+
+      for (int i = PULSE_DELAY - 1; i > 0; i--) planned_pulses[i] = planned_pulses[i-1];
+      planned_pulses[0] = '0;
+
+      // Command taken in this cycle
+      if (s_cmd_valid && s_cmd_ready) begin
+        command_t taken;
+        taken.write = s_cmd_data[48];
+        taken.addr  = s_cmd_data[47:40];
+        taken.data  = s_cmd_data[39:8];
+        taken.port  = s_cmd_port;
+        in_flight.push_back(taken);
+        in_flight_due.push_back(cycle + EXECUTE_DELAY);
+      end
 
       // Command executed in this cycle
-      if (s_cmd_valid && s_cmd_ready) begin
-        live_command.write = s_cmd_data[48];
-        live_command.addr  = s_cmd_data[47:40];
-        live_command.data  = s_cmd_data[39:8];
-        live_command.port  = s_cmd_port;
+      live = 0;
+      if (in_flight.size() != 0 && in_flight_due[0] == cycle) begin
+        live         = 1;
+        live_command = in_flight.pop_front();
+        void'(in_flight_due.pop_front());
         model_execute(live_command, next_reg, clear_now);
       end
-      expect_clear = clear_now;
+      planned_pulses[0].clear = clear_now;
+
+      // Pulses due in the next cycle
+      expect_route_write      = planned_pulses[PULSE_DELAY-1].route_write;
+      expect_probe            = planned_pulses[PULSE_DELAY-1].probe;
+      expect_probe_all        = planned_pulses[PULSE_DELAY-1].probe_all;
+      expect_clear            = planned_pulses[PULSE_DELAY-1].clear;
 
       // Command enables follow the upstream port
-      enable_moved = next_reg[ADDR_CMD_ENABLE][3:0];
+      enable_moved            = next_reg[ADDR_CMD_ENABLE][3:0];
       if (upstream_change && model_upstream_valid_prev && enable_moved[upstream_old]) begin
         enable_moved[upstream_old] = 0;
         enable_moved[upstream_new] = 1;
       end
       next_reg[ADDR_CMD_ENABLE] = 32'(enable_moved);
-      if (s_cmd_valid && s_cmd_ready && live_command.write &&
-          live_command.addr == ADDR_CMD_ENABLE) begin
+      if (live && live_command.write && live_command.addr == ADDR_CMD_ENABLE) begin
         expected_replies[$].payload[32:1] = 32'(enable_moved);
       end
 
       // Port test time
-      if (s_cmd_valid && s_cmd_ready && live_command.write && live_command.addr == ADDR_PORT_MODE)
-      begin
+      if (live && live_command.write && live_command.addr == ADDR_PORT_MODE) begin
         model_test_left = model_reg[ADDR_PORT_TEST_TIME];
       end else if (model_test_left != 0) begin
         model_test_left--;
@@ -665,7 +700,8 @@ module nbk_config_design_tb;
   endtask
 
   task automatic drain();
-    while (command_queue.size() != 0 || s_cmd_valid || expected_replies.size() != 0) begin
+    while (command_queue.size() != 0 || s_cmd_valid || in_flight.size() != 0 ||
+           expected_replies.size() != 0) begin
       @(posedge clk);
     end
     @(negedge clk);
@@ -685,6 +721,13 @@ module nbk_config_design_tb;
     command.data  = data;
     command.port  = 2'($urandom);
     drive_command(command);
+  endtask
+
+  // From the cycle a directed command is taken to the middle of its execute cycle
+  task automatic wait_execute();
+    @(negedge clk);
+    s_cmd_valid <= 1'b0;
+    repeat (EXECUTE_DELAY - 1) @(negedge clk);
   endtask
 
   // Tests
@@ -739,10 +782,10 @@ module nbk_config_design_tb;
     for (int i = 0; i < 7; i++) begin
       wait_ready_cycle();
       directed(0, ADDR_BUF_DROPS + 8'(i), 0);
+      wait_execute();
       chip_events[i] <= 1'b1;
       @(negedge clk);
       chip_events[i] <= 1'b0;
-      s_cmd_valid    <= 1'b0;
       direct_drive = 0;
       send(0, ADDR_BUF_DROPS + 8'(i), 0);
       drain();
@@ -750,10 +793,10 @@ module nbk_config_design_tb;
     for (int p = 0; p < 4; p++) begin
       wait_ready_cycle();
       directed(0, ADDR_PORT_BASE + 8'(16 * p + 5), 0);
+      wait_execute();
       port_events[5][p] <= 1'b1;
       @(negedge clk);
       port_events[5][p] <= 1'b0;
-      s_cmd_valid       <= 1'b0;
       direct_drive = 0;
       send(0, ADDR_PORT_BASE + 8'(16 * p + 5), 0);
       drain();
@@ -761,10 +804,10 @@ module nbk_config_design_tb;
     send(1, ADDR_CH_SELECT, 17);
     wait_ready_cycle();
     directed(0, ADDR_CH_HITS, 0);
+    wait_execute();
     ch_hit_event[17] <= 1'b1;
     @(negedge clk);
     ch_hit_event[17] <= 1'b0;
-    s_cmd_valid      <= 1'b0;
     direct_drive = 0;
     send(0, ADDR_CH_HITS, 0);
     drain();
@@ -772,10 +815,10 @@ module nbk_config_design_tb;
     // A clear in the cycle of an increment keeps that increment
     wait_ready_cycle();
     directed(1, ADDR_ACTION, 32'h10);
+    wait_execute();
     chip_events[0] <= 1'b1;
     @(negedge clk);
     chip_events[0] <= 1'b0;
-    s_cmd_valid    <= 1'b0;
     direct_drive = 0;
     send(0, ADDR_BUF_DROPS, 0);
     drain();
@@ -841,13 +884,13 @@ module nbk_config_design_tb;
     // Move in the cycle of a write applies to the written value
     wait_ready_cycle();
     directed(1, ADDR_CMD_ENABLE, 32'h2);
+    wait_execute();
     upstream_change <= 1'b1;
     upstream_old    <= 2'd1;
     upstream_new    <= 2'd2;
     upstream_port   <= 2'd2;
     @(negedge clk);
     upstream_change <= 1'b0;
-    s_cmd_valid     <= 1'b0;
     direct_drive = 0;
     @(negedge clk);
     check_equal("CMD_ENABLE after write and move together", cfg_cmd_enable, 4'b0100);
@@ -923,7 +966,8 @@ module nbk_config_design_tb;
     stall_cycles = 0;
     for (int i = 0; i < 40; i++) send(0, 8'($urandom_range(8'h37)), 0);
     drain();
-    check_equal("command stalls with the builder always ready", stall_cycles, 0);
+    check_equal("command stalls with the builder always ready", stall_cycles,
+                (COMMAND_INTERVAL - 1) * 39);
   endtask
 
   task automatic test_backpressure();

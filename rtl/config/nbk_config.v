@@ -1,10 +1,19 @@
-// Configuration and status. A command from the router is executed in the
-// cycle it is accepted: a write updates its register at that edge, and the
-// reply (address, new or current value, error bit) goes into a two-entry
-// queue toward the packet builder, so one command per cycle is taken while
-// the builder keeps up. Counters live in the status blocks and are read
-// before any increment of the same cycle.
-module nbk_config (
+// Configuration and status. A command taken from the router in cycle n is
+// registered and executed in cycle n + 2: a write updates its register at the
+// end of that cycle, and a read samples its register, counter or status
+// input in that cycle, so a counter read returns the count before the
+// increments of cycle n + 2 and those increments are kept.
+//
+// The status blocks register the clear and the read select once more near
+// their counters, which is why a command waits a cycle before it executes,
+// and their read data comes back registered in cycle n + 3. The reply enters
+// a two-entry queue toward the packet builder at the end of cycle n + 3, and
+// the action pulses are asserted in cycle n + 4, the first cycle the reply
+// can leave. Only one command is in flight, so the next one is taken from
+// cycle n + 4 on while the queue has room.
+module nbk_config #(
+    parameter integer NUM_CHANNELS = 64
+) (
     input wire clk,
     input wire rst,
 
@@ -168,6 +177,19 @@ module nbk_config (
   localparam [31:0] PORT_BLOCK_SIZE = NBK_NUM_PORTS * NBK_PORT_REG_STRIDE;
   localparam [31:0] TRIM_BLOCK_SIZE = TRIM_REGS;
 
+  // Where the read value of the reply comes from
+  localparam [1:0] SOURCE_LOCAL = 2'd0;
+  localparam [1:0] SOURCE_CHANNEL = 2'd1;
+  localparam [1:0] SOURCE_CHIP = 2'd2;
+  localparam [1:0] SOURCE_PORT = 2'd3;
+
+  // Channel bits of a reduced build. The bits of channels that are not built
+  // stay 0, so synthesis removes their flops.
+  localparam [NBK_NUM_CHANNELS-1:0] BUILT_CHANNELS =
+      {NBK_NUM_CHANNELS{1'b1}} >> (NBK_NUM_CHANNELS - NUM_CHANNELS);
+  localparam [TRIMS_W-1:0] BUILT_TRIMS =
+      {TRIMS_W{1'b1}} >> (NBK_TRIM_W * (NBK_NUM_CHANNELS - NUM_CHANNELS));
+
   // The reply to a LINK_RESET write is accepted by the packet builder and
   // still has to cross the router and the transmitter. The port is reset
   // this many cycles after that acceptance, enough for the reply to wait
@@ -222,6 +244,7 @@ module nbk_config (
   reg [RUN_ROOM_W-1:0] run_room_reg;
   reg [NBK_REG_W-1:0] scratch_reg;
   reg [NBK_REG_W-1:0] trim_reg[0:TRIM_REGS-1];
+  wire [NBK_REG_W-1:0] trim_mask[0:TRIM_REGS-1];
   reg [NBK_CHANNEL_W-1:0] ch_select_reg;
   reg failover_seen_reg;
   reg upstream_valid_reg;
@@ -237,14 +260,40 @@ module nbk_config (
   reg [LINK_LEFT_W-1:0] link_left_reg[0:NBK_NUM_PORTS-1];
   reg [NBK_NUM_PORTS-1:0] port_soft_reset_reg;
 
-  // Command decode
-  wire reply_ready;
-  wire cmd_fire = s_cmd_valid && reply_ready;
-  wire cmd_is_write = s_cmd_data[NBK_CMD_WRITE];
-  wire [NBK_ADDR_W-1:0] cmd_addr = s_cmd_data[NBK_CMD_ADDR_HI:NBK_CMD_ADDR_LO];
-  wire [NBK_REG_W-1:0] cmd_wdata = s_cmd_data[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO];
-  wire write_fire = cmd_fire && cmd_is_write;
-  wire clear_now = write_fire && (cmd_addr == NBK_REG_ACTION) && cmd_wdata[ACTION_CLEAR];
+  // Command stage, which only registers the command
+  reg command_valid_reg;
+  reg command_write_reg;
+  reg [NBK_ADDR_W-1:0] command_addr_reg;
+  reg [NBK_REG_W-1:0] command_wdata_reg;
+  reg [NBK_PORT_W-1:0] command_port_reg;
+  reg idle_reg;
+  wire reply_room;
+  wire cmd_fire = s_cmd_valid && s_cmd_ready;
+
+  // Strobes for the status blocks, which register them again
+  wire clear_request = command_valid_reg && command_write_reg &&
+      (command_addr_reg == NBK_REG_ACTION) && command_wdata_reg[ACTION_CLEAR];
+  wire [PORT_INDEX_W-1:0] port_read_index =
+      command_addr_reg[PORT_INDEX_W-1:0] - NBK_REG_PORT_BASE[PORT_INDEX_W-1:0];
+  wire [CHANNEL_READ_W-1:0] channel_read_index =
+      command_addr_reg[CHANNEL_READ_W-1:0] - NBK_REG_CH_HITS[CHANNEL_READ_W-1:0];
+  wire [CHIP_READ_W-1:0] chip_read_index =
+      command_addr_reg[CHIP_READ_W-1:0] - NBK_REG_BUF_DROPS[CHIP_READ_W-1:0];
+
+  // Execute stage
+  reg execute_valid_reg;
+  reg execute_write_reg;
+  reg [NBK_ADDR_W-1:0] execute_addr_reg;
+  reg [NBK_REG_W-1:0] execute_wdata_reg;
+  reg [NBK_PORT_W-1:0] execute_port_reg;
+  reg execute_clear_reg;
+
+  // Command in execution
+  wire cmd_is_write = execute_write_reg;
+  wire [NBK_ADDR_W-1:0] cmd_addr = execute_addr_reg;
+  wire [NBK_REG_W-1:0] cmd_wdata = execute_wdata_reg;
+  wire write_fire = execute_valid_reg && execute_write_reg;
+  wire clear_now = execute_clear_reg;
 
   // Address blocks
   wire [NBK_ADDR_W-1:0] port_offset = cmd_addr - NBK_REG_PORT_BASE;
@@ -254,10 +303,17 @@ module nbk_config (
   wire [NBK_ADDR_W-1:0] trim_offset = cmd_addr - NBK_REG_TRIM_BASE;
   wire in_trim_block = (cmd_addr >= NBK_REG_TRIM_BASE) &&
       (trim_offset < TRIM_BLOCK_SIZE[NBK_ADDR_W-1:0]);
-  wire [CHANNEL_READ_W-1:0] channel_read_index =
-      cmd_addr[CHANNEL_READ_W-1:0] - NBK_REG_CH_HITS[CHANNEL_READ_W-1:0];
-  wire [CHIP_READ_W-1:0] chip_read_index =
-      cmd_addr[CHIP_READ_W-1:0] - NBK_REG_BUF_DROPS[CHIP_READ_W-1:0];
+  wire [TRIM_INDEX_W-1:0] trim_index = trim_offset[TRIM_INDEX_W-1:0];
+
+  // Answer stage, the reply while the status data is on its way
+  reg answer_valid_reg;
+  reg [1:0] answer_source_reg;
+  reg [NBK_PORT_W-1:0] answer_port_number_reg;
+  reg [REPLY_ENTRY_W-1:0] answer_entry_reg;
+  reg answer_route_write_reg;
+  reg [NBK_NUM_PORTS-1:0] answer_probe_reg;
+  reg answer_probe_all_reg;
+  reg answer_clear_reg;
 
   // Status read data
   wire [NBK_REG_W-1:0] channel_read_data;
@@ -269,6 +325,7 @@ module nbk_config (
   reg [NBK_REG_W-1:0] write_mask;
   reg [2:0] write_kind;
   reg address_known;
+  reg [1:0] read_source;
   reg [NBK_REG_W-1:0] route_written;
   reg [NBK_REG_W-1:0] port_mode_written;
   reg [NBK_REG_W-1:0] reply_data;
@@ -277,6 +334,8 @@ module nbk_config (
   reg reply_hold_mark;
   reg [NBK_NUM_PORTS-1:0] reply_link_reset;
   wire [REPLY_ENTRY_W-1:0] reply_entry;
+  reg [NBK_REG_W-1:0] answer_data;
+  reg [REPLY_ENTRY_W-1:0] queue_entry;
   wire [REPLY_ENTRY_W-1:0] reply_head;
   // The reply queue's occupancy is only read by its checker
   // verilator lint_off UNUSEDSIGNAL
@@ -293,7 +352,7 @@ module nbk_config (
   nbk_config_chip_status u_chip_status (
       .clk                (clk),
       .rst                (rst),
-      .clear              (clear_now),
+      .clear              (clear_request),
       .buf_drop_event     (buf_drop_event),
       .trig_accepted_event(trig_accepted_event),
       .trig_late_event    (trig_late_event),
@@ -307,10 +366,12 @@ module nbk_config (
   );
 
   // Channel counters
-  nbk_config_channel_status u_channel_status (
+  nbk_config_channel_status #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_channel_status (
       .clk               (clk),
       .rst               (rst),
-      .clear             (clear_now),
+      .clear             (clear_request),
       .ch_hit_event      (ch_hit_event),
       .ch_drop_event     (ch_drop_event),
       .ch_timeout_event  (ch_timeout_event),
@@ -326,7 +387,7 @@ module nbk_config (
       nbk_config_port_status u_port_status (
           .clk                (clk),
           .rst                (rst),
-          .clear              (clear_now),
+          .clear              (clear_request),
           .code_error_event   (code_error_event[port]),
           .disp_error_event   (disp_error_event[port]),
           .crc_error_event    (crc_error_event[port]),
@@ -344,7 +405,7 @@ module nbk_config (
           .port_drift         (port_drift[NBK_DRIFT_W*port+:NBK_DRIFT_W]),
           .fifo_level         (fifo_level[FIFO_LEVEL_W*port+:FIFO_LEVEL_W]),
           .cmdq_level         (cmdq_level[CMDQ_LEVEL_W*port+:CMDQ_LEVEL_W]),
-          .read_index         (port_offset[PORT_INDEX_W-1:0]),
+          .read_index         (port_read_index),
           .read_data          (port_read_data[port])
       );
     end
@@ -356,6 +417,7 @@ module nbk_config (
     write_mask    = {NBK_REG_W{1'b0}};
     write_kind    = WRITE_IGNORED;
     address_known = 1'b1;
+    read_source   = SOURCE_LOCAL;
 
     case (cmd_addr)
       NBK_REG_ID_CODE: read_value = NBK_ID_CODE_VALUE;
@@ -463,22 +525,22 @@ module nbk_config (
       end
       NBK_REG_INJ_MASK_LO: begin
         read_value = inj_mask_reg[0+:NBK_REG_W];
-        write_mask = ALL_ONES;
+        write_mask = BUILT_CHANNELS[0+:NBK_REG_W];
         write_kind = WRITE_PLAIN;
       end
       NBK_REG_INJ_MASK_HI: begin
         read_value = inj_mask_reg[NBK_REG_W+:NBK_REG_W];
-        write_mask = ALL_ONES;
+        write_mask = BUILT_CHANNELS[NBK_REG_W+:NBK_REG_W];
         write_kind = WRITE_PLAIN;
       end
       NBK_REG_CH_ENABLE_LO: begin
         read_value = ch_enable_reg[0+:NBK_REG_W];
-        write_mask = ALL_ONES;
+        write_mask = BUILT_CHANNELS[0+:NBK_REG_W];
         write_kind = WRITE_PLAIN;
       end
       NBK_REG_CH_ENABLE_HI: begin
         read_value = ch_enable_reg[NBK_REG_W+:NBK_REG_W];
-        write_mask = ALL_ONES;
+        write_mask = BUILT_CHANNELS[NBK_REG_W+:NBK_REG_W];
         write_kind = WRITE_PLAIN;
       end
       NBK_REG_TEST_PULSE: begin
@@ -509,17 +571,17 @@ module nbk_config (
         write_kind                    = WRITE_PLAIN;
       end
       NBK_REG_CH_HITS, NBK_REG_CH_DROPS, NBK_REG_CH_TIMEOUTS, NBK_REG_CH_LATE_DONE:
-      read_value = channel_read_data;
+      read_source = SOURCE_CHANNEL;
       NBK_REG_BUF_DROPS, NBK_REG_TRIG_ACCEPTED, NBK_REG_TRIG_LATE, NBK_REG_TRIG_BUSY,
           NBK_REG_TRIG_MISSED, NBK_REG_SYNC_COUNT, NBK_REG_STALE, NBK_REG_LAST_DELTA:
-      read_value = chip_read_data;
+      read_source = SOURCE_CHIP;
       default: begin
         if (in_trim_block) begin
-          read_value = trim_reg[trim_offset[TRIM_INDEX_W-1:0]];
-          write_mask = ALL_ONES;
+          read_value = trim_reg[trim_index];
+          write_mask = trim_mask[trim_index];
           write_kind = WRITE_PLAIN;
         end else if (in_port_block) begin
-          read_value = port_read_data[port_number];
+          read_source = SOURCE_PORT;
         end else begin
           address_known = 1'b0;
         end
@@ -588,10 +650,24 @@ module nbk_config (
   end
 
   assign reply_entry = {
-    reply_link_reset, reply_hold_mark, reply_port_valid, s_cmd_port, reply_payload
+    reply_link_reset, reply_hold_mark, reply_port_valid, execute_port_reg, reply_payload
   };
 
-  // Reply queue
+  // Status data joins the reply in the answer stage
+  always @* begin
+    case (answer_source_reg)
+      SOURCE_CHANNEL: answer_data = channel_read_data;
+      SOURCE_CHIP:    answer_data = chip_read_data;
+      SOURCE_PORT:    answer_data = port_read_data[answer_port_number_reg];
+      default:        answer_data = answer_entry_reg[REPLY_DATA_LO+:NBK_REG_W];
+    endcase
+
+    queue_entry                            = answer_entry_reg;
+    queue_entry[REPLY_DATA_LO+:NBK_REG_W]  = answer_data;
+  end
+
+  // Reply queue. It has room for the reply whenever a command is taken,
+  // because it only drains while that command is in flight.
   nbk_fifo #(
       .WIDTH(REPLY_ENTRY_W),
       .DEPTH(REPLY_DEPTH)
@@ -599,9 +675,9 @@ module nbk_config (
       .clk    (clk),
       .rst    (rst),
       .clear  (1'b0),
-      .s_valid(s_cmd_valid),
-      .s_ready(reply_ready),
-      .s_data (reply_entry),
+      .s_valid(answer_valid_reg),
+      .s_ready(reply_room),
+      .s_data (queue_entry),
       .m_valid(m_reply_valid),
       .m_ready(m_reply_ready),
       .m_data (reply_head),
@@ -610,6 +686,37 @@ module nbk_config (
 
   assign {head_link_reset, m_reply_hold_mark, m_reply_port_valid, m_reply_port, m_reply_payload} =
       reply_head;
+
+  // Command pipeline
+  always @(posedge clk) begin
+    if (rst) begin
+      idle_reg          <= 1'b1;
+      command_valid_reg <= 1'b0;
+      execute_valid_reg <= 1'b0;
+      execute_clear_reg <= 1'b0;
+      answer_valid_reg  <= 1'b0;
+    end else begin
+      idle_reg          <= !(cmd_fire || command_valid_reg || execute_valid_reg);
+      command_valid_reg <= cmd_fire;
+      execute_valid_reg <= command_valid_reg;
+      execute_clear_reg <= clear_request;
+      answer_valid_reg  <= execute_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    command_write_reg      <= s_cmd_data[NBK_CMD_WRITE];
+    command_addr_reg       <= s_cmd_data[NBK_CMD_ADDR_HI:NBK_CMD_ADDR_LO];
+    command_wdata_reg      <= s_cmd_data[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO];
+    command_port_reg       <= s_cmd_port;
+    execute_write_reg      <= command_write_reg;
+    execute_addr_reg       <= command_addr_reg;
+    execute_wdata_reg      <= command_wdata_reg;
+    execute_port_reg       <= command_port_reg;
+    answer_source_reg      <= read_source;
+    answer_port_number_reg <= port_number;
+    answer_entry_reg       <= reply_entry;
+  end
 
   // Register file
   always @(posedge clk) begin
@@ -634,7 +741,7 @@ module nbk_config (
       inj_time_reg       <= {NBK_TIME_W{1'b0}};
       inj_code_reg       <= {NBK_CODE_W{1'b0}};
       inj_mask_reg       <= {NBK_NUM_CHANNELS{1'b0}};
-      ch_enable_reg      <= {NBK_RST_CH_ENABLE, NBK_RST_CH_ENABLE};
+      ch_enable_reg      <= {NBK_RST_CH_ENABLE, NBK_RST_CH_ENABLE} & BUILT_CHANNELS;
       test_pulse_reg     <= {TEST_PULSE_W{1'b0}};
       run_room_reg       <= NBK_RST_RUN_ROOM[RUN_ROOM_W-1:0];
       scratch_reg        <= {NBK_REG_W{1'b0}};
@@ -662,10 +769,10 @@ module nbk_config (
         NBK_REG_PERIOD:         period_reg <= cmd_wdata;
         NBK_REG_INJ_TIME:       inj_time_reg <= cmd_wdata;
         NBK_REG_INJ_CODE:       inj_code_reg <= cmd_wdata[NBK_CODE_W-1:0];
-        NBK_REG_INJ_MASK_LO:    inj_mask_reg[0+:NBK_REG_W] <= cmd_wdata;
-        NBK_REG_INJ_MASK_HI:    inj_mask_reg[NBK_REG_W+:NBK_REG_W] <= cmd_wdata;
-        NBK_REG_CH_ENABLE_LO:   ch_enable_reg[0+:NBK_REG_W] <= cmd_wdata;
-        NBK_REG_CH_ENABLE_HI:   ch_enable_reg[NBK_REG_W+:NBK_REG_W] <= cmd_wdata;
+        NBK_REG_INJ_MASK_LO:    inj_mask_reg[0+:NBK_REG_W] <= cmd_wdata & write_mask;
+        NBK_REG_INJ_MASK_HI:    inj_mask_reg[NBK_REG_W+:NBK_REG_W] <= cmd_wdata & write_mask;
+        NBK_REG_CH_ENABLE_LO:   ch_enable_reg[0+:NBK_REG_W] <= cmd_wdata & write_mask;
+        NBK_REG_CH_ENABLE_HI:   ch_enable_reg[NBK_REG_W+:NBK_REG_W] <= cmd_wdata & write_mask;
         NBK_REG_TEST_PULSE:     test_pulse_reg <= cmd_wdata[TEST_PULSE_W-1:0];
         NBK_REG_RUN_ROOM:       run_room_reg <= cmd_wdata[RUN_ROOM_W-1:0];
         NBK_REG_SCRATCH:        scratch_reg <= cmd_wdata;
@@ -678,11 +785,13 @@ module nbk_config (
   // Threshold trims
   generate
     for (trim = 0; trim < TRIM_REGS; trim = trim + 1) begin : g_trim
+      assign trim_mask[trim] = BUILT_TRIMS[NBK_REG_W*trim+:NBK_REG_W];
+
       always @(posedge clk) begin
         if (rst) begin
           trim_reg[trim] <= {NBK_REG_W{1'b0}};
-        end else if (write_fire && in_trim_block && (trim_offset[TRIM_INDEX_W-1:0] == trim)) begin
-          trim_reg[trim] <= cmd_wdata;
+        end else if (write_fire && in_trim_block && (trim_index == trim)) begin
+          trim_reg[trim] <= cmd_wdata & trim_mask[trim];
         end
       end
 
@@ -720,22 +829,32 @@ module nbk_config (
     end
   end
 
-  // Action pulses
+  // Action pulses come in the cycle the reply can first leave. The route
+  // control times its release guard from route_write, so a ROUTE reply must
+  // not trail its pulse.
   always @(posedge clk) begin
     if (rst) begin
-      route_write_reg       <= 1'b0;
-      probe_request_reg     <= {NBK_NUM_PORTS{1'b0}};
-      probe_all_request_reg <= 1'b0;
-      clear_counters_reg    <= 1'b0;
+      answer_route_write_reg <= 1'b0;
+      answer_probe_reg       <= {NBK_NUM_PORTS{1'b0}};
+      answer_probe_all_reg   <= 1'b0;
+      answer_clear_reg       <= 1'b0;
+      route_write_reg        <= 1'b0;
+      probe_request_reg      <= {NBK_NUM_PORTS{1'b0}};
+      probe_all_request_reg  <= 1'b0;
+      clear_counters_reg     <= 1'b0;
     end else begin
-      route_write_reg       <= write_fire && (cmd_addr == NBK_REG_ROUTE);
-      probe_request_reg     <= {NBK_NUM_PORTS{1'b0}};
-      probe_all_request_reg <= 1'b0;
-      clear_counters_reg    <= clear_now;
+      answer_route_write_reg <= write_fire && (cmd_addr == NBK_REG_ROUTE);
+      answer_probe_reg       <= {NBK_NUM_PORTS{1'b0}};
+      answer_probe_all_reg   <= 1'b0;
+      answer_clear_reg       <= clear_now;
       if (write_fire && (cmd_addr == NBK_REG_ACTION)) begin
-        probe_request_reg     <= cmd_wdata[ACTION_PROBE_LO+:NBK_NUM_PORTS];
-        probe_all_request_reg <= cmd_wdata[ACTION_PROBE_ALL];
+        answer_probe_reg     <= cmd_wdata[ACTION_PROBE_LO+:NBK_NUM_PORTS];
+        answer_probe_all_reg <= cmd_wdata[ACTION_PROBE_ALL];
       end
+      route_write_reg       <= answer_route_write_reg;
+      probe_request_reg     <= answer_probe_reg;
+      probe_all_request_reg <= answer_probe_all_reg;
+      clear_counters_reg    <= answer_clear_reg;
     end
   end
 
@@ -770,7 +889,7 @@ module nbk_config (
   endgenerate
 
   // Outputs
-  assign s_cmd_ready         = reply_ready;
+  assign s_cmd_ready         = idle_reg && reply_room;
   assign cfg_chip_id         = chip_id_reg;
   assign cfg_readout         = mode_reg[MODE_READOUT_LO+:MODE_READOUT_W];
   assign cfg_src_self        = mode_reg[MODE_SELF];

@@ -23,7 +23,9 @@ module nbk_config_checker (
     input logic [ 3:0] cfg_cmd_enable,
     input logic [ 7:0] cfg_port_mode,
     input logic [23:0] test_time_left_reg,
-    input logic [ 3:0] port_soft_reset
+    input logic [ 3:0] port_soft_reset,
+    input logic        answer_valid_reg,
+    input logic        reply_room
 );
 
   `include "nbk_defs.vh"
@@ -32,6 +34,9 @@ module nbk_config_checker (
   localparam int PROBE_ALL_BIT = 5;
   localparam int ROUTE_HOLD_BIT = 8;
   localparam int PAYLOAD_LO = NBK_PKT_CRC_HI + 1;
+
+  // Cycles from taking a command to its action pulses
+  localparam int PULSE_DELAY = 4;
 
   wire        cmd_fire = s_cmd_valid && s_cmd_ready;
   wire        reply_pop = m_reply_valid && m_reply_ready;
@@ -97,27 +102,34 @@ module nbk_config_checker (
     end
   end
 
+  // One command in flight, and its reply always finds room
+  assert property (@(posedge clk) disable iff (rst) cmd_fire |=> !s_cmd_ready [* PULSE_DELAY - 1])
+  else $error("nbk_config: command taken while another is in flight");
+
+  assert property (@(posedge clk) disable iff (rst) answer_valid_reg |-> reply_room)
+  else $error("nbk_config: reply queue full when a reply arrives");
+
   // Pulses follow the write that caused them
   assert property (@(posedge clk) disable iff (rst) route_write |-> $past(
-      cmd_fire && cmd_write && cmd_addr == NBK_REG_ROUTE
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ROUTE, PULSE_DELAY
   ))
   else $error("nbk_config: route_write without a ROUTE write");
 
   assert property (@(posedge clk) disable iff (rst)
       (probe_request != 4'd0 || probe_all_request || clear_counters) |->
       $past(
-      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION, PULSE_DELAY
   ))
   else $error("nbk_config: action pulse without an ACTION write");
 
   assert property (@(posedge clk) disable iff (rst)
-      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION |=>
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION |-> ##PULSE_DELAY
       probe_request == $past(
-      cmd_wdata[3:0]
+      cmd_wdata[3:0], PULSE_DELAY
   ) && probe_all_request == $past(
-      cmd_wdata[PROBE_ALL_BIT]
+      cmd_wdata[PROBE_ALL_BIT], PULSE_DELAY
   ) && clear_counters == $past(
-      cmd_wdata[ACTION_CLEAR_BIT]
+      cmd_wdata[ACTION_CLEAR_BIT], PULSE_DELAY
   ))
   else $error("nbk_config: action pulses do not match the write");
 
@@ -180,5 +192,7 @@ bind nbk_config nbk_config_checker u_config_checker (
     .cfg_cmd_enable    (cfg_cmd_enable),
     .cfg_port_mode     (cfg_port_mode),
     .test_time_left_reg(test_time_left_reg),
-    .port_soft_reset   (port_soft_reset)
+    .port_soft_reset   (port_soft_reset),
+    .answer_valid_reg  (answer_valid_reg),
+    .reply_room        (reply_room)
 );

@@ -515,7 +515,7 @@ module nbk_chip #(
       .err_count              (err_count)
   );
 
-  // Channel counters are built for the full channel count
+  // Unbuilt channels of a reduced build, on ports that stay 64 wide
   generate
     if (NUM_CHANNELS < NBK_NUM_CHANNELS) begin : g_unused_channels
       assign ch_hit_count_event[NBK_NUM_CHANNELS-1:NUM_CHANNELS]       = {(NBK_NUM_CHANNELS - NUM_CHANNELS) {1'b0}};
@@ -531,7 +531,7 @@ module nbk_chip #(
   assign ch_late_done_count_event[NUM_CHANNELS-1:0] = ch_late_done_event;
 
   // Configuration and status
-  nbk_config u_config (
+  nbk_config #(.NUM_CHANNELS(NUM_CHANNELS)) u_config (
       .clk                (clk),
       .rst                (rst),
       .s_cmd_valid        (cmd_valid),
