@@ -1011,8 +1011,10 @@ Configuration and status
 Registers are 32 bits wide behind an 8-bit address. Unlisted addresses read
 0 with the reply's error bit set and ignore writes. RO registers ignore
 writes. A write reply carries the new register value, a read reply the value
-at the cycle the command is executed. Counters are 32 bits, saturate at
-``FFFF FFFF`` and are cleared by reset and by ``ACTION.clear_counters``.
+at the cycle the command is executed. Counters are 32 bits and saturate at ``FFFF FFFF``, except the per-channel
+counters read through ``CH_SELECT``, which are 16 bits and saturate at
+``FFFF``. Counters are cleared by reset and by ``ACTION.clear_counters``. An
+increment in the cycle of a clear is kept.
 A counter read returns its value before any increment in the same cycle, and
 the increment is not lost.
 
@@ -1336,8 +1338,9 @@ port comes out of reset unlocked and sending idle. While ``rst_n`` is low the
 chip drives ``link_tx`` and ``adc_start`` low and takes nothing from any
 input.
 
-A soft link reset, started by ``LINK_RESET``, lasts 64 cycles and is then
-released by itself. It resets the port's receiver (lock, alignment, drift
+A soft link reset, started by ``LINK_RESET``, begins 4,096 cycles after the
+packet builder takes the reply to that write, lasts 64 cycles and is then
+released by itself. The wait lets the reply leave on the port being reset. It resets the port's receiver (lock, alignment, drift
 counter, partly received packet or group), transmitter (pending groups,
 current packet, which is cut), data FIFO and command queue. During it the
 port drives ``link_tx`` low, its receiver takes nothing, the router treats
