@@ -1,0 +1,483 @@
+`timescale 1ps / 1ps
+
+// Controller end of one serial link: 8b10b transmitter and receiver
+module nbk_ctl_bfm #(
+  parameter string NAME = "ctl",
+  parameter int TX_OFFSET = 0
+) (
+  input  logic clk,
+  input  logic link_rx,
+  output logic link_tx
+);
+  import nbk_tile_pkg::*;
+
+  typedef struct {
+    logic [7:0] data;
+    bit k;
+  } char_t;
+
+  // Transmit requests
+  logic [1:0] tx_kind_q [$];
+  logic [63:0] tx_bits_q [$];
+  bit sync_pending = 0;
+  logic [15:0] sync_correction;
+  logic [6:0] sync_sequence;
+  longint sync_commit = -1;
+  bit trig_pending = 0;
+  logic [6:0] trig_id;
+  longint trig_moment;
+  longint trig_commit = -1;
+  logic [15:0] trig_age;
+  bit probe_pending = 0;
+  longint probe_commit = -1;
+  bit reply_pending = 0;
+  longint reply_probe_arrival;
+  logic [6:0] reply_probe_drift;
+  bit flow_pending = 1;
+  bit own_xoff = 0;
+  bit reply_enable = 1;
+  bit verbose = 0;
+
+  // Transmit state
+  bit tx_rd = 0;
+  char_t group_chars [$];
+  char_t packet_chars [$];
+  logic [9:0] tx_shift = '0;
+  int tx_bit = 0;
+  int chars_since_flow = 0;
+  bit far_xon = 1;
+  bit far_xon_next = 1;
+  int packets_sent = 0;
+  int kchars_sent = 0;
+
+  // Receive picker
+  logic rx_prev = 1'b0;
+  logic rx_prev_quiet = 1'b0;
+  bit rx_placed = 0;
+  int rx_since = 0;
+  longint bit_edge = 0;
+  int drift = 0;
+  int picker_jumps = 0;
+  int quiet_cycles = 0;
+  int lock_losses = 0;
+
+  // Receive word alignment and decode
+  logic [9:0] rx_shift = '0;
+  longint rx_bit_edges [10];
+  int rx_bit_drift [10];
+  bit rx_aligned = 0;
+  int rx_bit_count = 0;
+  int rx_commas = 0;
+  bit rx_locked = 0;
+  bit rx_rd = 0;
+
+  // Receive framing
+  bit in_packet = 0;
+  logic [1:0] packet_kind;
+  logic [63:0] packet_bits;
+  int packet_bytes = 0;
+  longint packet_edge;
+  bit in_group = 0;
+  logic [7:0] group_k;
+  logic [7:0] group_field [4];
+  int group_count = 0;
+  longint group_edge;
+  int group_drift;
+
+  // Receive results and counters
+  rx_packet_t rx_q [$];
+  int code_errors = 0;
+  int disp_errors = 0;
+  int crc_errors = 0;
+  int field_errors = 0;
+  int aborts = 0;
+  int realigns = 0;
+  int stray_chars = 0;
+  int packets_received = 0;
+  int sops_received = 0;
+  int kgroups_received = 0;
+  bit probe_reply_seen = 0;
+  longint probe_reply_edge;
+  logic [15:0] probe_reply_turnaround;
+  logic [6:0] probe_reply_far;
+  int probe_reply_own;
+  int far_probes = 0;
+
+  event sync_committed;
+  event trig_committed;
+  event probe_committed;
+  event probe_replied;
+  event reply_committed;
+
+  // -------------------------------------------------------------------
+  // Transmitter
+  // -------------------------------------------------------------------
+
+  function automatic char_t next_char(longint when);
+    char_t c;
+    logic [15:0] value;
+    logic [6:0] id;
+    logic [7:0] d2;
+    logic [7:0] kbyte;
+
+    if (group_chars.size() > 0) return group_chars.pop_front();
+
+    if (sync_pending || trig_pending || reply_pending) begin
+      if (sync_pending) begin
+        kbyte = NBK_K_SYNC;
+        value = sync_correction;
+        id = sync_sequence;
+        sync_pending = 0;
+        sync_commit = when;
+        ->sync_committed;
+      end else if (trig_pending) begin
+        kbyte = NBK_K_TRIG;
+        value = (when - trig_moment > 64'(NBK_AGE_MAX)) ? NBK_AGE_MAX : 16'(when - trig_moment);
+        id = trig_id;
+        trig_age = value;
+        trig_pending = 0;
+        trig_commit = when;
+        ->trig_committed;
+      end else begin
+        if (flow_pending) return flow_char();
+        kbyte = NBK_K_PROBE_REPLY;
+        value = 16'(when - reply_probe_arrival);
+        id = reply_probe_drift;
+        reply_pending = 0;
+        ->reply_committed;
+      end
+      d2 = {own_xoff, id};
+      group_chars.push_back('{data: value[7:0], k: 0});
+      group_chars.push_back('{data: value[15:8], k: 0});
+      group_chars.push_back('{data: d2, k: 0});
+      group_chars.push_back('{data: field_crc(kbyte, value[7:0], value[15:8], d2), k: 0});
+      chars_since_flow = 0;
+      return '{data: kbyte, k: 1};
+    end
+
+    if (flow_pending) return flow_char();
+
+    if (probe_pending) begin
+      probe_pending = 0;
+      probe_commit = when;
+      ->probe_committed;
+      return '{data: NBK_K_PROBE, k: 1};
+    end
+
+    if (packet_chars.size() > 0) return packet_chars.pop_front();
+
+    if (tx_bits_q.size() > 0 && far_xon) begin
+      logic [63:0] bits = tx_bits_q.pop_front();
+      logic [1:0] kind = tx_kind_q.pop_front();
+      for (int i = 7; i >= 0; i--) packet_chars.push_back('{data: bits[8*i+:8], k: 0});
+      packets_sent++;
+      return '{data: sop_of_kind(kind), k: 1};
+    end
+
+    return '{data: NBK_K_IDLE, k: 1};
+  endfunction
+
+  function automatic char_t flow_char();
+    flow_pending = 0;
+    chars_since_flow = 0;
+    return '{data: own_xoff ? NBK_K_XOFF : NBK_K_XON, k: 1};
+  endfunction
+
+  initial begin
+    link_tx = 1'b0;
+    forever begin
+      longint when;
+      @(posedge clk);
+      when = now_edge();
+      far_xon = far_xon_next;
+      if ((when - longint'(TX_OFFSET)) % longint'(NBK_CLOCKS_PER_BIT) == 0 && when >= longint'(TX_OFFSET)) begin
+        if (tx_bit == 0) begin
+          automatic char_t c = next_char(when);
+          tx_shift = enc8b10b(c.data, c.k, tx_rd);
+          if (c.k && c.data != NBK_K_IDLE) kchars_sent++;
+          chars_since_flow++;
+          if (chars_since_flow >= NBK_FC_REFRESH_CHARS) flow_pending = 1;
+        end
+        link_tx <= tx_shift[9 - tx_bit];
+        tx_bit = (tx_bit + 1) % NBK_BITS_PER_CHAR;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------
+  // Receiver: picker follows every transition, one bit per period
+  // -------------------------------------------------------------------
+
+  initial begin
+    forever begin
+      longint when;
+      logic sample;
+      bit new_bit;
+      @(posedge clk);
+      when = now_edge();
+      sample = link_rx;
+      new_bit = 0;
+      if (rx_placed) begin
+        rx_since++;
+        if (rx_since == NBK_CLOCKS_PER_BIT) begin
+          rx_since = 0;
+          new_bit = 1;
+          bit_edge = when;
+        end
+      end
+      // Until the receiver is locked every transition is a placement, not a move,
+      // so a far end coming out of reset leaves the drift counter alone
+      if (sample !== rx_prev) begin
+        if (!rx_placed || (!rx_locked && rx_since != 0)) begin
+          rx_placed = 1;
+          rx_since = 0;
+          new_bit = 1;
+          bit_edge = when;
+        end else if (rx_since == 1) begin
+          // The bit counted at the last when starts here: a period of 5
+          drift++;
+          rx_since = 0;
+          bit_edge = when;
+        end else if (rx_since == 3) begin
+          drift--;
+          rx_since = 0;
+          new_bit = 1;
+          bit_edge = when;
+        end else if (rx_since == 2) begin
+          picker_jumps++;
+          rx_since = 0;
+          new_bit = 1;
+          bit_edge = when;
+        end
+      end
+      rx_prev = sample;
+
+      // A line without transitions for 14 bits is dead, even with a flipped bit joining two runs:
+      // the next transition is a first placement, not a move
+      quiet_cycles = (sample !== rx_prev_quiet) ? 0 : quiet_cycles + 1;
+      rx_prev_quiet = sample;
+      if (quiet_cycles > 14 * NBK_CLOCKS_PER_BIT && rx_placed) begin
+        rx_placed = 0;
+        rx_aligned = 0;
+        rx_locked = 0;
+        rx_commas = 0;
+        in_packet = 0;
+        in_group = 0;
+        lock_losses++;
+      end
+      if (rx_placed && rx_since == 2) take_bit(sample, bit_edge, drift);
+    end
+  end
+
+  function automatic void take_bit(logic value, longint when, int bit_drift);
+    bit rd_try;
+    dec_result_t r;
+
+    rx_shift = {rx_shift[8:0], value};
+    for (int i = 9; i > 0; i--) begin
+      rx_bit_edges[i] = rx_bit_edges[i-1];
+      rx_bit_drift[i] = rx_bit_drift[i-1];
+    end
+    rx_bit_edges[0] = when;
+    rx_bit_drift[0] = bit_drift;
+    rx_bit_count++;
+
+    if (is_comma(rx_shift) && !(rx_aligned && rx_bit_count == NBK_BITS_PER_CHAR)) begin
+      if (rx_aligned) realigns++;
+      rx_aligned = 1;
+      rx_bit_count = NBK_BITS_PER_CHAR;
+      rx_rd = rx_shift[9:8] == 2'b00 ? 1'b0 : 1'b1;
+    end
+
+    if (rx_aligned && rx_bit_count == NBK_BITS_PER_CHAR) begin
+      rx_bit_count = 0;
+      r = dec8b10b(rx_shift, rx_rd);
+      if (is_comma(rx_shift) && !r.code_err && !r.disp_err) begin
+        if (rx_commas < 2) rx_commas++;
+        if (rx_commas == 2) rx_locked = 1;
+      end
+      if (r.code_err) code_errors++;
+      if (r.disp_err) disp_errors++;
+      if (verbose && (r.code_err || r.disp_err))
+        $display("[%0t] %s: %s error on %b at edge %0d", $time, NAME,
+                 r.code_err ? "code" : "disparity", rx_shift, rx_bit_edges[9]);
+      if (rx_locked) take_char(r, rx_bit_edges[9], rx_bit_drift[9]);
+    end
+  endfunction
+
+  function automatic void take_char(dec_result_t r, longint when, int edge_drift);
+    // Field characters first: a K-character or an error drops the group
+    // A disparity error alone does not cut anything: the CRC decides
+    if (in_group) begin
+      if (r.k || r.code_err) begin
+        field_errors++;
+        in_group = 0;
+      end else begin
+        group_field[group_count] = r.data;
+        group_count++;
+        if (group_count == NBK_FIELD_CHARS) begin
+          in_group = 0;
+          take_group();
+        end
+        return;
+      end
+    end
+
+    if (r.code_err) begin
+      if (in_packet && verbose) $display("[%0t] %s: packet cut by a code error", $time, NAME);
+      if (in_packet) aborts++;
+      in_packet = 0;
+      return;
+    end
+
+    if (r.k) begin
+      case (r.data)
+        NBK_K_SYNC, NBK_K_TRIG, NBK_K_PROBE_REPLY: begin
+          in_group = 1;
+          group_k = r.data;
+          group_count = 0;
+          group_edge = when;
+          group_drift = edge_drift;
+        end
+        NBK_K_PROBE: begin
+          far_probes++;
+          if (reply_enable) begin
+            reply_pending = 1;
+            reply_probe_arrival = when;
+            reply_probe_drift = 7'(edge_drift);
+          end
+        end
+        NBK_K_XON: far_xon_next = 1;
+        NBK_K_XOFF: far_xon_next = 0;
+        NBK_K_SOP_HIT, NBK_K_SOP_TAG, NBK_K_SOP_CTRL: begin
+          if (in_packet) aborts++;
+          in_packet = 1;
+          packet_kind = r.data == NBK_K_SOP_HIT ? NBK_KIND_HIT :
+                        r.data == NBK_K_SOP_TAG ? NBK_KIND_TAG : NBK_KIND_CTRL;
+          packet_bytes = 0;
+          packet_edge = when;
+          sops_received++;
+          if (own_xoff) flow_pending = 1;
+        end
+        NBK_K_IDLE: begin
+          if (in_packet) aborts++;
+          in_packet = 0;
+        end
+        default: begin
+          stray_chars++;
+          if (verbose) $display("[%0t] %s: stray K-character %02h", $time, NAME, r.data);
+        end
+      endcase
+      return;
+    end
+
+    if (!in_packet) begin
+      stray_chars++;
+      return;
+    end
+    packet_bits = {packet_bits[55:0], r.data};
+    packet_bytes++;
+    if (packet_bytes == 8) begin
+      rx_packet_t p;
+      in_packet = 0;
+      p.kind = packet_kind;
+      p.bits = packet_bits;
+      p.when = packet_edge;
+      p.crc_ok = packet_crc(packet_kind, packet_bits) == packet_bits[7:0];
+      if (!p.crc_ok) crc_errors++;
+      else packets_received++;
+      if (verbose && !p.crc_ok)
+        $display("[%0t] %s: bad CRC on %s", $time, NAME, packet_str(p.kind, p.bits));
+      rx_q.push_back(p);
+    end
+  endfunction
+
+  function automatic void take_group();
+    logic [7:0] crc = field_crc(group_k, group_field[0], group_field[1], group_field[2]);
+    if (crc != group_field[3]) begin
+      if (verbose) $display("[%0t] %s: bad field CRC in group %02h", $time, NAME, group_k);
+      field_errors++;
+      return;
+    end
+    kgroups_received++;
+    far_xon_next = !group_field[2][7];
+    if (group_k == NBK_K_PROBE_REPLY) begin
+      probe_reply_seen = 1;
+      probe_reply_edge = group_edge;
+      probe_reply_turnaround = {group_field[1], group_field[0]};
+      probe_reply_far = group_field[2][6:0];
+      probe_reply_own = group_drift;
+      ->probe_replied;
+    end
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Tasks
+  // -------------------------------------------------------------------
+
+  task automatic send_packet(logic [1:0] kind, logic [63:0] bits);
+    tx_kind_q.push_back(kind);
+    tx_bits_q.push_back(bits);
+  endtask
+
+  task automatic wait_tx_empty();
+    while (tx_bits_q.size() > 0 || packet_chars.size() > 0) @(posedge clk);
+  endtask
+
+  // SYNC with the given correction; returns the commit when of its K-character
+  task automatic send_sync(logic [15:0] correction, logic [6:0] seq, output longint commit);
+    sync_correction = correction;
+    sync_sequence = seq;
+    sync_pending = 1;
+    @(sync_committed);
+    commit = sync_commit;
+  endtask
+
+  // TRIG whose age is the latency from when `moment` to the commit when
+  task automatic send_trig(logic [6:0] id, longint moment, output longint commit,
+                           output logic [15:0] age);
+    trig_id = id;
+    trig_moment = moment;
+    trig_pending = 1;
+    @(trig_committed);
+    commit = trig_commit;
+    age = trig_age;
+  endtask
+
+  // PROBE and the delay computed from its reply, as the chip does it
+  task automatic probe(output int delay, output bit asym, output bit ok);
+    int rtt;
+    int sum;
+    longint started;
+    probe_reply_seen = 0;
+    probe_pending = 1;
+    @(probe_committed);
+    started = now_edge();
+    while (!probe_reply_seen && now_edge() - started < 4000) @(posedge clk);
+    ok = probe_reply_seen;
+    delay = 0;
+    asym = 0;
+    if (!ok) return;
+    rtt = int'(probe_reply_edge - probe_commit);
+    sum = rtt - int'(probe_reply_turnaround) - int'($signed(probe_reply_far)) - probe_reply_own;
+    sum = int'($signed(16'(sum)));
+    delay = sum >>> 1;
+    asym = sum[0];
+  endtask
+
+  task automatic send_flow_state();
+    flow_pending = 1;
+  endtask
+
+  task automatic set_xoff(bit xoff);
+    if (own_xoff != xoff) begin
+      own_xoff = xoff;
+      flow_pending = 1;
+    end
+  endtask
+
+  function automatic void clear_drift();
+    drift = 0;
+  endfunction
+
+endmodule

@@ -1,0 +1,691 @@
+// Transaction-level reference model of a tile and its scoreboard
+
+typedef struct {
+  int channel;
+  longint when;
+} disc_edge_t;
+
+typedef struct {
+  longint commit;
+  logic [15:0] correction;
+  logic [6:0] seq;
+} sync_sent_t;
+
+typedef struct {
+  logic [6:0] id;
+  longint moment;
+  longint commit;
+  logic [15:0] age;
+} trig_sent_t;
+
+// One expected or observed packet toward the controller
+typedef struct {
+  logic [1:0] kind;
+  logic [63:0] bits;
+  int epoch;
+  longint when;      // cycle of the discriminator edge, or of the event
+  bit may_be_lost;
+  int trig;          // full ID of the trigger a is_tagged hit counts for
+} record_t;
+
+// Register map: access class, reset value and writable bits
+typedef enum int {REG_NONE, REG_RW, REG_RO, REG_WO, REG_COUNTER} reg_access_t;
+
+function automatic reg_access_t reg_access(logic [7:0] addr);
+  if (addr >= NBK_REG_PORT_BASE && addr < NBK_REG_PORT_BASE + 4 * NBK_PORT_REG_STRIDE) begin
+    case (addr[3:0])
+      NBK_PREG_DELAY, NBK_PREG_DRIFT, NBK_PREG_FIFO_LEVEL: return REG_RO;
+      default: return REG_COUNTER;
+    endcase
+  end
+  if (addr >= NBK_REG_TRIM_BASE && addr < NBK_REG_TRIM_BASE + 8) return REG_RW;
+  case (addr)
+    NBK_REG_ID_CODE, NBK_REG_STATUS, NBK_REG_TIME, NBK_REG_LAST_DELTA: return REG_RO;
+    NBK_REG_ACTION, NBK_REG_LINK_RESET: return REG_WO;
+    NBK_REG_CH_HITS, NBK_REG_CH_DROPS, NBK_REG_CH_TIMEOUTS, NBK_REG_CH_LATE_DONE,
+    NBK_REG_BUF_DROPS, NBK_REG_TRIG_ACCEPTED, NBK_REG_TRIG_LATE, NBK_REG_TRIG_BUSY,
+    NBK_REG_TRIG_MISSED, NBK_REG_SYNC_COUNT, NBK_REG_STALE: return REG_COUNTER;
+    NBK_REG_CHIP_ID, NBK_REG_MODE, NBK_REG_ROUTE, NBK_REG_COMMAND_MASK, NBK_REG_CMD_ENABLE,
+    NBK_REG_PORT_MODE, NBK_REG_PORT_TEST_TIME, NBK_REG_WEIGHT, NBK_REG_HOP_LIMIT,
+    NBK_REG_LOCK_CFG, NBK_REG_HORIZON, NBK_REG_LATENCY, NBK_REG_PRE, NBK_REG_POST,
+    NBK_REG_HOLDOFF, NBK_REG_SAMPLES, NBK_REG_CONV_TIMEOUT, NBK_REG_PERIOD,
+    NBK_REG_INJ_TIME, NBK_REG_INJ_CODE, NBK_REG_INJ_MASK_LO, NBK_REG_INJ_MASK_HI,
+    NBK_REG_CH_ENABLE_LO, NBK_REG_CH_ENABLE_HI, NBK_REG_TEST_PULSE, NBK_REG_RUN_ROOM,
+    NBK_REG_SCRATCH, NBK_REG_CH_SELECT: return REG_RW;
+    default: return REG_NONE;
+  endcase
+endfunction
+
+function automatic logic [31:0] reg_mask(logic [7:0] addr);
+  if (addr >= NBK_REG_TRIM_BASE && addr < NBK_REG_TRIM_BASE + 8) return 32'hFFFF_FFFF;
+  case (addr)
+    NBK_REG_CHIP_ID: return 32'h7F;
+    NBK_REG_MODE: return 32'h3F;
+    NBK_REG_ROUTE: return 32'h10F;
+    NBK_REG_COMMAND_MASK, NBK_REG_CMD_ENABLE: return 32'hF;
+    NBK_REG_PORT_MODE: return 32'hFF;
+    NBK_REG_PORT_TEST_TIME: return 32'hFF_FFFF;
+    NBK_REG_HOP_LIMIT: return 32'h1F;
+    NBK_REG_HORIZON, NBK_REG_POST: return 32'hFFFF;
+    NBK_REG_LATENCY: return 32'h3FFF;
+    NBK_REG_PRE: return 32'h1FFF;
+    NBK_REG_HOLDOFF, NBK_REG_CONV_TIMEOUT, NBK_REG_INJ_CODE, NBK_REG_TEST_PULSE: return 32'hFF;
+    NBK_REG_SAMPLES: return 32'h3;
+    NBK_REG_RUN_ROOM: return 32'h7FF;
+    NBK_REG_CH_SELECT: return 32'h3F;
+    NBK_REG_WEIGHT, NBK_REG_LOCK_CFG, NBK_REG_PERIOD, NBK_REG_INJ_TIME, NBK_REG_INJ_MASK_LO,
+    NBK_REG_INJ_MASK_HI, NBK_REG_CH_ENABLE_LO, NBK_REG_CH_ENABLE_HI,
+    NBK_REG_SCRATCH: return 32'hFFFF_FFFF;
+    default: return 32'h0;
+  endcase
+endfunction
+
+function automatic logic [31:0] reg_reset(logic [7:0] addr);
+  case (addr)
+    NBK_REG_ID_CODE: return NBK_ID_CODE_VALUE;
+    NBK_REG_CHIP_ID: return 32'(NBK_CHIP_ID_DEFAULT);
+    NBK_REG_MODE: return NBK_RST_MODE;
+    NBK_REG_CMD_ENABLE: return NBK_RST_CMD_ENABLE;
+    NBK_REG_PORT_TEST_TIME: return NBK_RST_PORT_TEST_TIME;
+    NBK_REG_WEIGHT: return NBK_RST_WEIGHT;
+    NBK_REG_HOP_LIMIT: return NBK_RST_HOP_LIMIT;
+    NBK_REG_LOCK_CFG: return NBK_RST_LOCK_CFG;
+    NBK_REG_HORIZON: return NBK_RST_HORIZON;
+    NBK_REG_LATENCY: return NBK_RST_LATENCY;
+    NBK_REG_PRE: return NBK_RST_PRE;
+    NBK_REG_POST: return NBK_RST_POST;
+    NBK_REG_HOLDOFF: return NBK_RST_HOLDOFF;
+    NBK_REG_CONV_TIMEOUT: return NBK_RST_CONV_TIMEOUT;
+    NBK_REG_PERIOD: return NBK_RST_PERIOD;
+    NBK_REG_CH_ENABLE_LO, NBK_REG_CH_ENABLE_HI: return NBK_RST_CH_ENABLE;
+    NBK_REG_RUN_ROOM: return NBK_RST_RUN_ROOM;
+    default: return 32'h0;
+  endcase
+endfunction
+
+function automatic bit older24(logic [23:0] a, logic [23:0] b);
+  logic [23:0] d = b - a;
+  return d != 0 && !d[23];
+endfunction
+
+class nbk_tile_model;
+  int num_chips;
+  int depth [MAX_CHIPS];
+  logic [6:0] chip_id [MAX_CHIPS];
+  logic [31:0] regs [MAX_CHIPS][256];
+
+  // Time base per chip: syncs taken since its last reset
+  sync_sent_t syncs [$];
+  longint chip_reset_when [MAX_CHIPS];
+  int first_sync [MAX_CHIPS];        // index into syncs of the first sync taken, -1 if none
+  int sync_guard;
+  int stamp_skew = 0;   // bench self-check only: shifts every expected stamp
+
+  // Stimulus of the current window
+  disc_edge_t discs [MAX_CHIPS][$];
+  trig_sent_t trigs [$];
+  int window_first_sync;
+  longint window_start;
+  longint loss_from [MAX_CHIPS];
+  longint loss_to [MAX_CHIPS];
+
+  // State kept across windows
+  longint busy_until [MAX_CHIPS][NBK_NUM_CHANNELS];
+  int last_trig [MAX_CHIPS];
+  int trig_seen [MAX_CHIPS];
+  int trig_accepted [MAX_CHIPS];
+  int trig_late [MAX_CHIPS];
+  int trig_busy [MAX_CHIPS];
+  int trig_missed [MAX_CHIPS];
+  int flagged_summaries [MAX_CHIPS];   // in the current window
+
+  // Observed packets of the current window, by chip index
+  record_t seen [MAX_CHIPS][$];
+  record_t seen_errors [MAX_CHIPS][$];
+  int unknown_source = 0;
+
+  function new(int chips);
+    num_chips = chips;
+    sync_guard = 3000;
+    for (int k = 0; k < chips; k++) begin
+      depth[k] = 0;
+      reset_chip(k, 0);
+    end
+    window_first_sync = 0;
+    window_start = 0;
+  endfunction
+
+  function void reset_chip(int k, longint when);
+    chip_id[k] = NBK_CHIP_ID_DEFAULT;
+    for (int a = 0; a < 256; a++) regs[k][a] = reg_reset(8'(a));
+    chip_reset_when[k] = when;
+    first_sync[k] = -1;
+    for (int c = 0; c < NBK_NUM_CHANNELS; c++) busy_until[k][c] = 0;
+    last_trig[k] = -1;
+    trig_seen[k] = 0;
+    trig_accepted[k] = 0;
+    trig_late[k] = 0;
+    trig_busy[k] = 0;
+    trig_missed[k] = 0;
+  endfunction
+
+  function int index_of_id(logic [6:0] id);
+    for (int k = 0; k < num_chips; k++) if (chip_id[k] == id) return k;
+    return -1;
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Stimulus
+  // -------------------------------------------------------------------
+
+  function void note_write(int k, logic [7:0] addr, logic [31:0] data);
+    if (reg_access(addr) == REG_RW) regs[k][addr] = data & reg_mask(addr);
+    if (addr == NBK_REG_CHIP_ID) chip_id[k] = data[6:0];
+  endfunction
+
+  function void note_disc(int k, int channel, longint when);
+    discs[k].push_back('{channel: channel, when: when});
+  endfunction
+
+  function void note_sync(longint commit, logic [15:0] correction, logic [6:0] seq);
+    syncs.push_back('{commit: commit, correction: correction, seq: seq});
+    for (int k = 0; k < num_chips; k++)
+      if (first_sync[k] < 0 && regs[k][NBK_REG_ROUTE][3:0] != 0) first_sync[k] = syncs.size() - 1;
+  endfunction
+
+  function void note_trig(logic [6:0] id, longint moment, longint commit, logic [15:0] age);
+    trigs.push_back('{id: id, moment: moment, commit: commit, age: age});
+  endfunction
+
+  // Records of one chip after a given edge may be lost (reset or cut link)
+  function void allow_loss(int k, longint from, longint to);
+    loss_from[k] = from;
+    loss_to[k] = to;
+  endfunction
+
+  function void start_window();
+    for (int k = 0; k < num_chips; k++) begin
+      discs[k].delete();
+      seen[k].delete();
+      seen_errors[k].delete();
+      conversions[k].delete();
+      loss_from[k] = -1;
+      loss_to[k] = -1;
+      flagged_summaries[k] = 0;
+    end
+    trigs.delete();
+    window_first_sync = syncs.size();
+    window_start = now_edge();
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Time rules
+  // -------------------------------------------------------------------
+
+  // Index of the sync whose time base holds at edge `when` on chip k
+  function int sync_at(int k, longint when, output bit known);
+    int s = -1;
+    known = 1;
+    if (first_sync[k] < 0) begin
+      known = 0;
+      return -1;
+    end
+    for (int i = first_sync[k]; i < syncs.size(); i++) begin
+      if (when >= syncs[i].commit && when < syncs[i].commit + sync_guard) known = 0;
+      if (when >= syncs[i].commit) s = i;
+    end
+    if (s < 0) known = 0;
+    return s;
+  endfunction
+
+  // Tile time of cycle `when`: the controller's count since the SYNC commit edge
+  function logic [31:0] tile_time(int k, longint when, output bit known, output int epoch);
+    int s = sync_at(k, when, known);
+    epoch = (s < 0) ? 0 : (s - first_sync[k] + 1) % 4;
+    if (s < 0) return '0;
+    return 32'(syncs[s].correction) + 32'(when - syncs[s].commit) + 32'(stamp_skew);
+  endfunction
+
+  function logic [63:0] header(int k, logic [63:0] p);
+    p[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] = 5'(depth[k]);
+    p[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] = chip_id[k];
+    return p;
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Prediction
+  // -------------------------------------------------------------------
+
+  typedef struct {
+    int channel;
+    longint when;
+    logic [31:0] stamp;
+    int epoch;
+    int samples;
+    logic [7:0] codes [4];
+  } hit_t;
+
+  typedef struct {
+    logic [6:0] id;
+    bit accepted;
+    bit late;
+    bit busy;
+    bit missed;
+    longint moment;
+    longint arrival_max;
+    int hits;
+  } trig_state_t;
+
+  // Hits taken by chip k in this window, checked against the converter log
+  function void predict_hits(int k, ref hit_t hits [$]);
+    disc_edge_t sorted [$];
+    conversion_t conv [NBK_NUM_CHANNELS][$];
+    int samples = int'(regs[k][NBK_REG_SAMPLES][1:0]) + 1;
+    int holdoff = int'(regs[k][NBK_REG_HOLDOFF][7:0]);
+    int timeout = int'(regs[k][NBK_REG_CONV_TIMEOUT][7:0]);
+    int horizon = int'(regs[k][NBK_REG_HORIZON][15:0]);
+    bit self_on = regs[k][NBK_REG_MODE][2];
+    logic [63:0] enable = {regs[k][NBK_REG_CH_ENABLE_HI], regs[k][NBK_REG_CH_ENABLE_LO]};
+
+    if (regs[k][NBK_REG_MODE][5:3] != 0)
+      fail($sformatf("model: chip %0d uses a trigger source the model does not cover", k));
+    foreach (conversions[k][i]) conv[conversions[k][i].channel].push_back(conversions[k][i]);
+    sorted = discs[k];
+    sorted.sort(x) with (x.when);
+
+    foreach (sorted[i]) begin
+      automatic int c = sorted[i].channel;
+      automatic longint n = sorted[i].when;
+      automatic hit_t h;
+      automatic bit known;
+      automatic longint next_start;
+      if (!enable[c] || !self_on) continue;
+      if (n + 2 < busy_until[k][c]) continue;
+      h.channel = c;
+      h.when = n;
+      h.stamp = tile_time(k, n, known, h.epoch);
+      if (!known)
+        fail($sformatf("model: chip %0d channel %0d edge at cycle %0d has no known tile time",
+                       k, c, n));
+      h.samples = 0;
+      next_start = n + 3;
+      for (int s = 0; s < samples; s++) begin
+        automatic conversion_t cv;
+        if (conv[c].size() == 0) begin
+          fail($sformatf("chip %0d channel %0d: hit at cycle %0d sample %0d, no adc_start seen",
+                         k, c, n, s));
+          break;
+        end
+        cv = conv[c].pop_front();
+        check(cv.start_when == next_start,
+              $sformatf("chip %0d channel %0d: hit at cycle %0d sample %0d: adc_start in cycle %0d, expected %0d",
+                        k, c, n, s, cv.start_when, next_start));
+        if (cv.done_when > cv.start_when + timeout || cv.done_when > n + horizon - 3)
+          fail($sformatf("model: chip %0d channel %0d conversion past its deadline", k, c));
+        h.codes[s] = cv.code;
+        h.samples++;
+        next_start = cv.done_when + 1;
+        busy_until[k][c] = cv.done_when + 1 + holdoff;
+      end
+      hits.push_back(h);
+    end
+    for (int c = 0; c < NBK_NUM_CHANNELS; c++)
+      foreach (conv[c][i])
+        fail($sformatf("chip %0d channel %0d: unexpected conversion started in cycle %0d", k, c,
+                       conv[c][i].start_when));
+  endfunction
+
+  function logic [63:0] hit_packet(int k, hit_t h, int s, bit is_tagged, bit multi,
+                                   logic [6:0] trig);
+    logic [63:0] p = '0;
+    p[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = 6'(h.channel);
+    p[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = h.stamp[23:0];
+    p[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = h.codes[s];
+    p[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = 2'(s);
+    if (is_tagged) begin
+      p[NBK_HIT_MULTI] = multi;
+      p[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = trig[2:0];
+    end
+    return seal_packet(is_tagged ? NBK_KIND_TAG : NBK_KIND_HIT, header(k, p));
+  endfunction
+
+  function logic [63:0] control_packet(int k, logic [2:0] sub, logic [40:0] payload);
+    logic [63:0] p = '0;
+    p[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = sub;
+    p[48:8] = payload;
+    return seal_packet(NBK_KIND_CTRL, header(k, p));
+  endfunction
+
+  // Trigger decisions of chip k for the triggers of this window
+  function void predict_triggers(int k, ref trig_state_t ts [$]);
+    int latency = int'(regs[k][NBK_REG_LATENCY][13:0]);
+    int pre = int'(regs[k][NBK_REG_PRE][12:0]);
+    int post = int'(regs[k][NBK_REG_POST][15:0]);
+    longint slot_free_at [NBK_TRIG_SLOTS];
+    longint path_max = 400 * (depth[k] + 1);
+
+    foreach (slot_free_at[i]) slot_free_at[i] = -1;
+    foreach (trigs[i]) begin
+      automatic trig_sent_t t = trigs[i];
+      automatic int distance;
+      automatic trig_state_t st;
+      automatic longint age_min = t.commit - t.moment + 1;
+      automatic longint age_max = t.commit - t.moment + path_max;
+      automatic int slot = int'(t.id) % NBK_TRIG_SLOTS;
+      automatic longint arrival_min = t.commit + 1;
+      automatic longint arrival_max = t.commit + path_max;
+
+      if (last_trig[k] < 0) distance = 1;
+      else distance = (int'(t.id) - last_trig[k] + 128) % 128;
+      if (distance == 0 || distance > 63) continue;
+      for (int m = 1; m < distance; m++) begin
+        st = '{id: 7'(last_trig[k] + m), accepted: 0, late: 0, busy: 0, missed: 1, moment: 0,
+               arrival_max: arrival_max, hits: 0};
+        ts.push_back(st);
+        trig_missed[k]++;
+      end
+      last_trig[k] = int'(t.id);
+      st = '{id: t.id, accepted: 0, late: 0, busy: 0, missed: 0, moment: t.moment,
+             arrival_max: arrival_max, hits: 0};
+      if (age_min > latency) st.late = 1;
+      else if (age_max > latency)
+        fail($sformatf("model: trigger %0d age at chip %0d not decidable (%0d..%0d, L %0d)",
+                       t.id, k, age_min, age_max, latency));
+      if (!st.late) begin
+        if (slot_free_at[slot] >= 0 && arrival_min <= slot_free_at[slot]) st.busy = 1;
+        else if (slot_free_at[slot] >= 0 && arrival_max <= slot_free_at[slot] + 2000)
+          fail($sformatf("model: trigger %0d slot state at chip %0d not decidable", t.id, k));
+        else begin
+          st.accepted = 1;
+          slot_free_at[slot] = t.moment + post + latency + pre + NBK_G_CYCLES;
+        end
+      end
+      if (st.accepted) trig_accepted[k]++;
+      if (st.late) trig_late[k]++;
+      if (st.busy) trig_busy[k]++;
+      ts.push_back(st);
+    end
+  endfunction
+
+  // Expected records of chip k, in the chip's output order
+  function void predict(int k, ref record_t expected [$], ref record_t summaries [$]);
+    hit_t hits [$];
+    trig_state_t ts [$];
+    int readout = int'(regs[k][NBK_REG_MODE][1:0]);
+    int pre = int'(regs[k][NBK_REG_PRE][12:0]);
+    int post = int'(regs[k][NBK_REG_POST][15:0]);
+
+    predict_hits(k, hits);
+    if (readout != NBK_READOUT_STREAM) predict_triggers(k, ts);
+
+    foreach (hits[i]) begin
+      automatic int match = -1;
+      automatic int match_count = 0;
+      foreach (ts[j]) begin
+        if (ts[j].accepted && hits[i].when >= ts[j].moment - pre &&
+            hits[i].when <= ts[j].moment + post) begin
+          match_count++;
+          if (match < 0) match = j;
+        end
+      end
+      if (readout == NBK_READOUT_TRIGGERED && match < 0) continue;
+      for (int s = 0; s < hits[i].samples; s++) begin
+        automatic record_t r;
+        r.kind = (match >= 0) ? NBK_KIND_TAG : NBK_KIND_HIT;
+        r.bits = hit_packet(k, hits[i], s, match >= 0, match_count > 1,
+                            (match >= 0) ? ts[match].id : 7'd0);
+        r.epoch = hits[i].epoch;
+        r.when = hits[i].when;
+        r.may_be_lost = loss_from[k] >= 0 && hits[i].when >= loss_from[k] &&
+                        hits[i].when <= loss_to[k];
+        r.trig = (match >= 0) ? int'(ts[match].id) : -1;
+        expected.push_back(r);
+        if (match >= 0) ts[match].hits++;
+      end
+    end
+
+    // Sync markers at their place between epochs
+    for (int i = window_first_sync; i < syncs.size(); i++) begin
+      automatic record_t r;
+      automatic logic [40:0] payload = '0;
+      automatic bit known_delta;
+      automatic int epoch;
+      if (first_sync[k] < 0 || i < first_sync[k]) continue;
+      epoch = (i - first_sync[k] + 1) % 4;
+      known_delta = i > first_sync[k];
+      if (known_delta)
+        payload[NBK_SMK_DELTA_HI-8:NBK_SMK_DELTA_LO-8] =
+          32'(syncs[i].correction) - 32'(syncs[i-1].correction) +
+          32'(syncs[i-1].commit - syncs[i].commit);
+      payload[NBK_SMK_SEQ_HI-8:NBK_SMK_SEQ_LO-8] = syncs[i].seq;
+      payload[NBK_SMK_EPOCH_HI-8:NBK_SMK_EPOCH_LO-8] = 2'(epoch);
+      r.kind = NBK_KIND_CTRL;
+      r.bits = control_packet(k, NBK_SUB_SYNC_MARKER, payload);
+      // Delta unknown for the first sync after reset: marked by epoch -1 - epoch
+      r.epoch = known_delta ? epoch : -1 - epoch;
+      r.when = syncs[i].commit;
+      r.may_be_lost = 0;
+      r.trig = -1;
+      expected.push_back(r);
+    end
+    expected.sort(x) with (x.when);
+
+    if (readout == NBK_READOUT_STREAM) return;
+    foreach (ts[j]) begin
+      automatic record_t r;
+      automatic logic [40:0] payload = '0;
+      payload[NBK_SUM_ID_HI-8:NBK_SUM_ID_LO-8] = ts[j].id;
+      payload[NBK_SUM_LATE-8] = ts[j].late;
+      payload[NBK_SUM_BUSY-8] = ts[j].busy;
+      payload[NBK_SUM_MISSED-8] = ts[j].missed;
+      payload[NBK_SUM_HITS_HI-8:NBK_SUM_HITS_LO-8] = 16'(ts[j].hits);
+      if (ts[j].late || ts[j].busy || ts[j].missed) flagged_summaries[k]++;
+      r.kind = NBK_KIND_CTRL;
+      r.bits = control_packet(k, NBK_SUB_SUMMARY, payload);
+      r.epoch = 0;
+      r.when = ts[j].moment;
+      r.may_be_lost = 0;
+      r.trig = -1;
+      summaries.push_back(r);
+    end
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Scoreboard
+  // -------------------------------------------------------------------
+
+  function void observe(rx_packet_t p);
+    int k;
+    record_t r;
+    if (!p.crc_ok) begin
+      fail($sformatf("controller received a packet with a bad CRC: %s", packet_str(p.kind, p.bits)));
+      return;
+    end
+    k = index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
+    if (k < 0 && p.kind == NBK_KIND_CTRL &&
+        (p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR ||
+         p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_TIME_MARKER) &&
+        p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == NBK_CHIP_ID_DEFAULT) begin
+      // A chip just out of reset, before it has its ID back
+      $display("[%0t] from a chip on the default ID: %s", $time, packet_str(p.kind, p.bits));
+      return;
+    end
+    if (k < 0) begin
+      unknown_source++;
+      fail($sformatf("packet from unknown chip ID: %s", packet_str(p.kind, p.bits)));
+      return;
+    end
+    r.kind = p.kind;
+    r.bits = p.bits;
+    r.epoch = 0;
+    r.when = p.when;
+    r.may_be_lost = 0;
+    r.trig = -1;
+    if (p.kind == NBK_KIND_CTRL && p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR)
+      seen_errors[k].push_back(r);
+    else seen[k].push_back(r);
+  endfunction
+
+  function bit same_packet(record_t a, record_t b);
+    return a.kind == b.kind && a.bits == b.bits;
+  endfunction
+
+  // Sync marker with the jump left open when the model cannot know it
+  function bit same_sync_marker(record_t e, record_t s);
+    logic [63:0] mask = '1;
+    if (e.epoch >= 0) return same_packet(e, s);
+    if (s.kind != NBK_KIND_CTRL || s.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] != NBK_SUB_SYNC_MARKER)
+      return 0;
+    mask[NBK_SMK_DELTA_HI:NBK_SMK_DELTA_LO] = '0;
+    mask[NBK_PKT_CRC_HI:NBK_PKT_CRC_LO] = '0;
+    return (e.bits & mask) == (s.bits & mask) &&
+           packet_crc(s.kind, s.bits) == s.bits[7:0];
+  endfunction
+
+  function bit is_time_marker(record_t r);
+    return r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_TIME_MARKER;
+  endfunction
+
+  // Compare chip k's observed stream with the model; returns records checked
+  function int compare(int k, string what);
+    record_t expected [$];
+    record_t summaries [$];
+    record_t markers [$];
+    int pending [logic [65:0]];
+    int epoch_of [logic [65:0]];
+    int trig_of [logic [65:0]];
+    bit lossable [logic [65:0]];
+    int last_hit_index [int];
+    int checked = 0;
+    int epoch;
+    int marker_index = 0;
+    logic [23:0] last_stamp;
+    bit have_stamp = 0;
+    record_t previous;
+    bit have_previous = 0;
+
+    predict(k, expected, summaries);
+    foreach (expected[i]) begin
+      automatic logic [65:0] key = {expected[i].kind, expected[i].bits};
+      if (expected[i].kind == NBK_KIND_CTRL) begin
+        markers.push_back(expected[i]);
+        continue;
+      end
+      if (!pending.exists(key)) pending[key] = 0;
+      pending[key]++;
+      epoch_of[key] = expected[i].epoch;
+      trig_of[key] = expected[i].trig;
+      lossable[key] = expected[i].may_be_lost;
+    end
+
+    if (first_sync[k] < 0 || window_first_sync <= first_sync[k]) epoch = 0;
+    else epoch = (window_first_sync - first_sync[k]) % 4;
+
+    foreach (seen[k][i]) begin
+      automatic record_t r = seen[k][i];
+      automatic logic [65:0] key = {r.kind, r.bits};
+      automatic logic [2:0] sub = r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO];
+      check_count++;
+      check(r.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[k]),
+            $sformatf("%s: chip %0d packet with hop count %0d, expected %0d: %s", what, k,
+                      r.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[k], packet_str(r.kind, r.bits)));
+
+      if (r.kind == NBK_KIND_CTRL) begin
+        have_previous = 0;
+        if (sub == NBK_SUB_SUMMARY) begin
+          automatic bit found = 0;
+          automatic int id = int'(r.bits[NBK_SUM_ID_HI:NBK_SUM_ID_LO]);
+          foreach (summaries[j]) begin
+            if (same_packet(summaries[j], r)) begin
+              summaries.delete(j);
+              found = 1;
+              checked++;
+              break;
+            end
+          end
+          check(found, $sformatf("%s: chip %0d unexpected summary: %s", what, k,
+                                 packet_str(r.kind, r.bits)));
+          if (found && last_hit_index.exists(id))
+            check(i > last_hit_index[id],
+                  $sformatf("%s: chip %0d summary of trigger %0d before its last hit", what, k, id));
+        end else if (sub == NBK_SUB_SYNC_MARKER) begin
+          if (marker_index < markers.size() && same_sync_marker(markers[marker_index], r)) begin
+            marker_index++;
+            checked++;
+          end else begin
+            fail($sformatf("%s: chip %0d unexpected sync marker: %s", what, k,
+                           packet_str(r.kind, r.bits)));
+          end
+          epoch = int'(r.bits[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO]);
+          have_stamp = 0;
+        end else if (sub == NBK_SUB_TIME_MARKER && r.bits[48:39] == '0 &&
+                     (first_sync[k] < 0 || window_first_sync <= first_sync[k])) begin
+          // The tile time starts at 0 after reset: its marker may leave before the first sync
+          $display("[%0t] chip %0d: time marker of tile time 0 after reset", $time, k);
+        end else begin
+          fail($sformatf("%s: chip %0d unexpected packet: %s", what, k, packet_str(r.kind, r.bits)));
+        end
+        continue;
+      end
+
+      // Hits: order, consecutive samples, then content
+      begin
+        automatic logic [23:0] stamp = r.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
+        automatic int channel = int'(r.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]);
+        automatic int sample = int'(r.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]);
+        if (have_stamp) begin
+          check(!older24(stamp, last_stamp),
+                $sformatf("%s: chip %0d stamp %06h after %06h: %s", what, k, stamp, last_stamp,
+                          packet_str(r.kind, r.bits)));
+          if (sample == 0 && stamp == last_stamp && have_previous &&
+              channel / 8 == int'(previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]) / 8)
+            check(channel > int'(previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]),
+                  $sformatf("%s: chip %0d equal stamps of one merge group out of channel order: %s",
+                            what, k, packet_str(r.kind, r.bits)));
+        end
+        if (sample > 0)
+          check(have_previous &&
+                previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] == 6'(channel) &&
+                previous.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] == stamp &&
+                int'(previous.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]) == sample - 1,
+                $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s",
+                          what, k, sample, packet_str(r.kind, r.bits)));
+        last_stamp = stamp;
+        have_stamp = 1;
+        previous = r;
+        have_previous = 1;
+        if (pending.exists(key) && pending[key] > 0) begin
+          pending[key]--;
+          checked++;
+          check(epoch_of[key] == epoch,
+                $sformatf("%s: chip %0d hit of epoch %0d seen in epoch %0d: %s", what, k,
+                          epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+          if (r.kind == NBK_KIND_TAG) last_hit_index[trig_of[key]] = i;
+        end else begin
+          fail($sformatf("%s: chip %0d unexpected or duplicated hit: %s", what, k,
+                         packet_str(r.kind, r.bits)));
+        end
+      end
+    end
+
+    foreach (pending[key])
+      if (pending[key] > 0 && !lossable[key])
+        fail($sformatf("%s: chip %0d missing %0d x %s", what, k, pending[key],
+                       packet_str(key[65:64], key[63:0])));
+    for (int j = marker_index; j < markers.size(); j++)
+      fail($sformatf("%s: chip %0d missing sync marker: %s", what, k,
+                     packet_str(markers[j].kind, markers[j].bits)));
+    foreach (summaries[j])
+      fail($sformatf("%s: chip %0d missing summary: %s", what, k,
+                     packet_str(summaries[j].kind, summaries[j].bits)));
+    $display("%s: chip %0d matched %0d of %0d records, %0d sync markers, %0d error reports", what,
+             k, checked, seen[k].size(), marker_index, seen_errors[k].size());
+    foreach (seen_errors[k][i])
+      $display("%s: chip %0d error report class %0d source %0d count %0d", what, k,
+               seen_errors[k][i].bits[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO],
+               seen_errors[k][i].bits[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO],
+               seen_errors[k][i].bits[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+    return checked;
+  endfunction
+
+endclass

@@ -1,0 +1,646 @@
+`timescale 1ps / 1ps
+
+// Tile of ROWS x COLS chips, one controller on the north port of chip 0
+module nbk_tile_tb #(
+  parameter int ROWS = 2,
+  parameter int COLS = 2
+);
+  import nbk_tile_pkg::*;
+
+  localparam int CHIPS = ROWS * COLS;
+  localparam int ROOT = 0;
+  localparam int CTL_PORT = NBK_PORT_NORTH;
+  localparam int LINE_CTL_DOWN = 4 * CHIPS;
+  localparam int LINE_CTL_UP = 4 * CHIPS + 1;
+  localparam int NCH = NBK_NUM_CHANNELS;
+
+  // -------------------------------------------------------------------
+  // Clock, resets and chips
+  // -------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic chip_rst_n [CHIPS];
+
+  initial begin
+    #(CLK_FIRST_EDGE);
+    forever begin
+      clk = 1'b1;
+      #(CLK_HIGH_PS);
+      clk = 1'b0;
+      #(CLK_PERIOD_PS - CLK_HIGH_PS);
+    end
+  end
+
+  wire [3:0] link_rx [CHIPS];
+  wire [3:0] link_tx [CHIPS];
+  wire [NCH-1:0] disc [CHIPS];
+  wire [NCH-1:0] adc_start [CHIPS];
+  wire [NCH-1:0] adc_done [CHIPS];
+  wire [NCH*8-1:0] adc_code [CHIPS];
+  wire [NCH-1:0] fe_channel_enable [CHIPS];
+  wire [NCH*4-1:0] fe_threshold_trim [CHIPS];
+  wire [7:0] fe_test_pulse_level [CHIPS];
+  wire ctl_tx;
+  wire ctl_rx;
+
+  function automatic int neighbour(int k, int p);
+    int r = k / COLS;
+    int c = k % COLS;
+    case (p)
+      NBK_PORT_NORTH: r--;
+      NBK_PORT_EAST: c++;
+      NBK_PORT_SOUTH: r++;
+      default: c--;
+    endcase
+    if (r < 0 || r >= ROWS || c < 0 || c >= COLS) return -1;
+    return r * COLS + c;
+  endfunction
+
+  for (genvar k = 0; k < CHIPS; k++) begin : g_chip
+    nbk_chip u_chip (
+      .clk(clk),
+      .rst_n(rst_n & chip_rst_n[k]),
+      .disc(disc[k]),
+      .adc_start(adc_start[k]),
+      .adc_done(adc_done[k]),
+      .adc_code(adc_code[k]),
+      .link_rx(link_rx[k]),
+      .link_tx(link_tx[k]),
+      .fe_channel_enable(fe_channel_enable[k]),
+      .fe_threshold_trim(fe_threshold_trim[k]),
+      .fe_test_pulse_level(fe_test_pulse_level[k])
+    );
+
+    nbk_fe_bfm #(.CHIP(k)) u_fe (
+      .clk(clk),
+      .disc(disc[k]),
+      .adc_start(adc_start[k]),
+      .adc_done(adc_done[k]),
+      .adc_code(adc_code[k])
+    );
+
+    // Every line is numbered by the receiving chip and port
+    for (genvar p = 0; p < 4; p++) begin : g_port
+      localparam int R = k / COLS;
+      localparam int C = k % COLS;
+      localparam int NR = (p == 0) ? R - 1 : (p == 2) ? R + 1 : R;
+      localparam int NC = (p == 1) ? C + 1 : (p == 3) ? C - 1 : C;
+      if (NR >= 0 && NR < ROWS && NC >= 0 && NC < COLS) begin : g_line
+        nbk_link_line #(.LINE(4 * k + p)) u_line (
+          .clk(clk),
+          .din(link_tx[NR * COLS + NC][(p + 2) % 4]),
+          .dout(link_rx[k][p])
+        );
+      end else if (k == ROOT && p == CTL_PORT) begin : g_ctl
+        nbk_link_line #(.LINE(LINE_CTL_DOWN)) u_line (
+          .clk(clk),
+          .din(ctl_tx),
+          .dout(link_rx[k][p])
+        );
+      end else begin : g_edge
+        assign link_rx[k][p] = 1'b0;
+      end
+    end
+  end
+
+  nbk_link_line #(.LINE(LINE_CTL_UP)) u_ctl_up (
+    .clk(clk),
+    .din(link_tx[ROOT][CTL_PORT]),
+    .dout(ctl_rx)
+  );
+
+  nbk_ctl_bfm #(.NAME("controller"), .TX_OFFSET(3)) u_ctl (
+    .clk(clk),
+    .link_rx(ctl_rx),
+    .link_tx(ctl_tx)
+  );
+
+  // Independent receiver listening on one upward line between two chips
+  localparam int MON_CHIP = (COLS > 1) ? 1 : 0;
+  localparam int MON_PORT = (COLS > 1) ? ((ROWS > 1) ? NBK_PORT_SOUTH : NBK_PORT_EAST) : NBK_PORT_SOUTH;
+  localparam int MON_LINE = 4 * MON_CHIP + MON_PORT;
+  localparam int MON_SOURCE = (MON_PORT == NBK_PORT_SOUTH) ? MON_CHIP + COLS : MON_CHIP + 1;
+  wire mon_tx_unused;
+
+  nbk_ctl_bfm #(.NAME("monitor")) u_mon (
+    .clk(clk),
+    .link_rx(link_rx[MON_CHIP][MON_PORT]),
+    .link_tx(mon_tx_unused)
+  );
+  initial u_mon.reply_enable = 0;
+
+  // -------------------------------------------------------------------
+  // Topology: breadth-first tree from the root
+  // -------------------------------------------------------------------
+
+  int parent [CHIPS];
+  int parent_port [CHIPS];   // port of the parent toward the chip
+  int up_port [CHIPS];
+  int depth [CHIPS];
+  int bfs_order [$];
+  logic [3:0] children [CHIPS];
+
+  function automatic void build_tree();
+    int queue [$];
+    bit seen [CHIPS];
+    foreach (seen[k]) begin
+      seen[k] = 0;
+      children[k] = '0;
+    end
+    queue.push_back(ROOT);
+    seen[ROOT] = 1;
+    parent[ROOT] = -1;
+    up_port[ROOT] = CTL_PORT;
+    depth[ROOT] = 0;
+    bfs_order.delete();
+    while (queue.size() > 0) begin
+      automatic int k = queue.pop_front();
+      bfs_order.push_back(k);
+      for (int p = 0; p < 4; p++) begin
+        automatic int j = neighbour(k, p);
+        if (j < 0 || seen[j]) continue;
+        seen[j] = 1;
+        parent[j] = k;
+        parent_port[j] = p;
+        up_port[j] = (p + 2) % 4;
+        depth[j] = depth[k] + 1;
+        children[k][p] = 1'b1;
+        queue.push_back(j);
+      end
+    end
+  endfunction
+
+  // Line into chip k on port p, or into the controller for k = -1
+  function automatic int line_into(int k, int p);
+    if (k < 0) return LINE_CTL_UP;
+    if (k == ROOT && p == CTL_PORT) return LINE_CTL_DOWN;
+    return 4 * k + p;
+  endfunction
+
+  function automatic int up_line_of(int k);
+    return (k == ROOT) ? LINE_CTL_UP : line_into(parent[k], parent_port[k]);
+  endfunction
+
+  function automatic int down_line_of(int k);
+    return line_into(k, up_port[k]);
+  endfunction
+
+  function automatic string path_of(int k);
+    string s = $sformatf("chip %0d", k);
+    int j = k;
+    while (j >= 0) begin
+      s = {$sformatf("%s -[%0d+%0dps]-> ", (parent[j] < 0) ? "controller" :
+                     $sformatf("chip %0d", parent[j]), line_cycles[down_line_of(j)],
+                     line_phase[down_line_of(j)]), s};
+      j = parent[j];
+    end
+    return s;
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Controller: replies, register access and the scoreboard feed
+  // -------------------------------------------------------------------
+
+  nbk_tile_model model;
+  rx_packet_t replies [$];
+  longint timeout_cycles = 2000000;
+  int unsigned seed = 1;
+  string test_name = "tile_bootstrap_regs";
+  int ctl_packets_at_clear = 0;
+  int ctl_received_at_clear = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      while (u_ctl.rx_q.size() > 0) begin
+        automatic rx_packet_t p = u_ctl.rx_q.pop_front();
+        if (p.crc_ok && p.kind == NBK_KIND_CTRL &&
+            p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY)
+          replies.push_back(p);
+        else if (model != null)
+          model.observe(p);
+        else if (!p.crc_ok)
+          fail($sformatf("bad packet at the controller: %s", packet_str(p.kind, p.bits)));
+      end
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Commands sent back to back; each reply is matched by source and address
+  typedef struct {
+    int k;
+    logic [6:0] id;
+    logic [6:0] alt_source;
+    bit write;
+    logic [7:0] addr;
+    logic [31:0] data;
+    logic [31:0] value;
+    bit error;
+    bit ok;
+    longint sent_when;
+    longint reply_when;
+  } command_t;
+
+  task automatic run_commands(ref command_t commands [$]);
+    longint started;
+    int open = commands.size();
+    replies.delete();
+    foreach (commands[i]) begin
+      commands[i].ok = 0;
+      commands[i].sent_when = now_edge();
+      u_ctl.send_packet(NBK_KIND_CTRL, make_command(commands[i].id, commands[i].write,
+                                                    commands[i].addr, commands[i].data));
+    end
+    started = now_edge();
+    while (open > 0 && now_edge() - started < 30000 + 2000 * commands.size()) begin
+      @(posedge clk);
+      while (replies.size() > 0) begin
+        automatic rx_packet_t p = replies.pop_front();
+        automatic logic [6:0] source = p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO];
+        automatic logic [7:0] addr = p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO];
+        automatic int found = -1;
+        foreach (commands[i]) begin
+          if (!commands[i].ok && commands[i].addr == addr &&
+              (source == model.chip_id[commands[i].k] || source == commands[i].alt_source)) begin
+            found = i;
+            break;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected reply %s", packet_str(p.kind, p.bits)));
+          continue;
+        end
+        commands[found].ok = 1;
+        commands[found].value = p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO];
+        commands[found].error = p.bits[NBK_REPLY_ERROR];
+        commands[found].reply_when = p.when;
+        open--;
+        check(p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[commands[found].k]),
+              $sformatf("chip %0d: reply with hop count %0d, expected %0d", commands[found].k,
+                        p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[commands[found].k]));
+      end
+    end
+    foreach (commands[i])
+      check(commands[i].ok, $sformatf("chip %0d (ID %0d): no reply to %s of register %02h",
+                                      commands[i].k, commands[i].id,
+                                      commands[i].write ? "write" : "read", commands[i].addr));
+  endtask
+
+  function automatic command_t make_cmd(int k, bit write, logic [7:0] addr, logic [31:0] data,
+                                        logic [6:0] id = 7'h7F, logic [6:0] alt_source = 7'h7F);
+    command_t c;
+    c.k = k;
+    c.id = (id == 7'h7F) ? model.chip_id[k] : id;
+    c.alt_source = alt_source;
+    c.write = write;
+    c.addr = addr;
+    c.data = data;
+    c.value = '0;
+    c.error = 0;
+    c.ok = 0;
+    return c;
+  endfunction
+
+  // One command and its reply; `alt_source` is a second reply ID to accept
+  task automatic command(int k, logic [6:0] id, bit write, logic [7:0] addr, logic [31:0] data,
+                         output logic [31:0] value, output bit error, output bit ok,
+                         input logic [6:0] alt_source = 7'h7F);
+    command_t commands [$];
+    commands.push_back(make_cmd(k, write, addr, data, id, alt_source));
+    run_commands(commands);
+    value = commands[0].value;
+    error = commands[0].error;
+    ok = commands[0].ok;
+  endtask
+
+  task automatic write_reg(int k, logic [7:0] addr, logic [31:0] data);
+    logic [31:0] value;
+    bit error;
+    bit ok;
+    reg_access_t access = reg_access(addr);
+    command(k, model.chip_id[k], 1, addr, data, value, error, ok);
+    if (!ok) return;
+    check(error == (access == REG_NONE),
+          $sformatf("chip %0d: write %02h reply error bit %0d", k, addr, error));
+    if (access == REG_RW)
+      check((value & reg_mask(addr)) == (data & reg_mask(addr)),
+            $sformatf("chip %0d: write %02h = %08h replied %08h", k, addr, data, value));
+    model.note_write(k, addr, data);
+  endtask
+
+  task automatic read_reg(int k, logic [7:0] addr, output logic [31:0] value);
+    bit error;
+    bit ok;
+    command(k, model.chip_id[k], 0, addr, 32'h0, value, error, ok);
+    if (ok)
+      check(error == (reg_access(addr) == REG_NONE),
+            $sformatf("chip %0d: read %02h reply error bit %0d", k, addr, error));
+  endtask
+
+  task automatic expect_reg(int k, logic [7:0] addr, logic [31:0] expected,
+                            logic [31:0] mask = 32'hFFFF_FFFF);
+    logic [31:0] value;
+    read_reg(k, addr, value);
+    check((value & mask) == (expected & mask),
+          $sformatf("chip %0d: register %02h reads %08h, expected %08h (mask %08h)", k, addr,
+                    value, expected, mask));
+  endtask
+
+  function automatic logic [7:0] port_reg(int p, logic [3:0] index);
+    return NBK_REG_PORT_BASE + 8'(NBK_PORT_REG_STRIDE * p) + 8'(index);
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Bootstrap, probe and sync
+  // -------------------------------------------------------------------
+
+  // Breadth-first on the default ID: only one chip with ID 126 is reachable at a time
+  task automatic bootstrap_chip(int k);
+    logic [31:0] value;
+    bit error;
+    bit ok;
+    logic [6:0] id = 7'(k + 1);
+    if (k != ROOT)
+      write_reg(parent[k], NBK_REG_COMMAND_MASK,
+                model.regs[parent[k]][NBK_REG_COMMAND_MASK] | (32'b1 << parent_port[k]));
+    command(k, NBK_CHIP_ID_DEFAULT, 1, NBK_REG_CHIP_ID, 32'(id), value, error, ok, id);
+    check(ok && !error && value[6:0] == id,
+          $sformatf("chip %0d: CHIP_ID write replied %08h error %0d", k, value, error));
+    model.note_write(k, NBK_REG_CHIP_ID, 32'(id));
+    write_reg(k, NBK_REG_ROUTE, 32'b1 << up_port[k]);
+    write_reg(k, NBK_REG_CMD_ENABLE, 32'b1 << up_port[k]);
+  endtask
+
+  task automatic bootstrap();
+    foreach (bfs_order[i]) bootstrap_chip(bfs_order[i]);
+    foreach (bfs_order[i]) begin
+      automatic int k = bfs_order[i];
+      expect_reg(k, NBK_REG_ROUTE, (32'b1 << up_port[k]) | (32'(up_port[k]) << 12) | (32'b1 << 14));
+    end
+  endtask
+
+  // Probe every chip's upstream port and check the delay against the lines
+  task automatic probe_all();
+    command_t commands [$];
+    foreach (bfs_order[i]) begin
+      automatic int k = bfs_order[i];
+      commands.push_back(make_cmd(k, 1, NBK_REG_ACTION, 32'b1 << up_port[k]));
+    end
+    run_commands(commands);
+    wait_cycles(1500);
+    commands.delete();
+    foreach (bfs_order[i]) begin
+      automatic int k = bfs_order[i];
+      commands.push_back(make_cmd(k, 0, port_reg(up_port[k], NBK_PREG_DELAY), 0));
+      commands.push_back(make_cmd(k, 0, port_reg(up_port[k], NBK_PREG_DRIFT), 0));
+    end
+    run_commands(commands);
+    foreach (bfs_order[i]) begin
+      automatic int k = bfs_order[i];
+      automatic logic [31:0] delay = commands[2 * i].value;
+      automatic logic [31:0] drift = commands[2 * i + 1].value;
+      automatic int effective = int'($signed(delay[15:0])) + int'($signed(drift[7:0]));
+      check(delay[17] && !delay[16] && effective == line_cycles[down_line_of(k)] + 1,
+            $sformatf("chip %0d port %0d: DELAY %08h DRIFT %0d, expected effective delay %0d on %s",
+                      k, up_port[k], delay, $signed(drift[7:0]), line_cycles[down_line_of(k)] + 1,
+                      path_of(k)));
+    end
+  endtask
+
+  // TIME read on every chip lies between the command's sending and its reply's arrival
+  task automatic check_time_registers(string what);
+    command_t commands [$];
+    foreach (bfs_order[i]) commands.push_back(make_cmd(bfs_order[i], 0, NBK_REG_TIME, 0));
+    run_commands(commands);
+    foreach (commands[i]) begin
+      automatic int k = commands[i].k;
+      automatic bit known_low;
+      automatic bit known_high;
+      automatic int epoch;
+      automatic logic [31:0] low = model.tile_time(k, commands[i].sent_when, known_low, epoch);
+      automatic logic [31:0] high = model.tile_time(k, commands[i].reply_when, known_high, epoch);
+      if (!commands[i].ok) continue;
+      check(known_low && known_high && commands[i].value - low <= high - low,
+            $sformatf("%s: chip %0d TIME %08h outside %08h..%08h", what, k, commands[i].value,
+                      low, high));
+    end
+  endtask
+
+  logic [6:0] sync_seq = 0;
+
+  task automatic sync_tile(logic [15:0] correction = 16'h0);
+    longint commit;
+    sync_seq++;
+    u_ctl.send_sync(correction, sync_seq, commit);
+    model.note_sync(commit, correction, sync_seq);
+    wait_cycles(model.sync_guard);
+  endtask
+
+  // -------------------------------------------------------------------
+  // Link delays: both directions of a link follow in steps of one cycle
+  // -------------------------------------------------------------------
+
+  int link_a [$];
+  int link_b [$];
+
+  function automatic void list_links();
+    link_a.delete();
+    link_b.delete();
+    link_a.push_back(LINE_CTL_DOWN);
+    link_b.push_back(LINE_CTL_UP);
+    for (int k = 0; k < CHIPS; k++)
+      for (int p = 0; p < 4; p++) begin
+        automatic int j = neighbour(k, p);
+        if (j > k) begin
+          link_a.push_back(4 * k + p);
+          link_b.push_back(4 * j + (p + 2) % 4);
+        end
+      end
+  endfunction
+
+  task automatic set_line_pair(int i, int cycles, int phase);
+    line_cycles[link_a[i]] = cycles;
+    line_cycles[link_b[i]] = cycles;
+    line_phase[link_a[i]] = phase;
+    line_phase[link_b[i]] = phase;
+  endtask
+
+  task automatic step_links_to(int target_cycles [$], int target_phase [$]);
+    bit moving = 1;
+    while (moving) begin
+      moving = 0;
+      foreach (link_a[i]) begin
+        automatic int now_cycles = line_cycles[link_a[i]];
+        if (now_cycles != target_cycles[i]) begin
+          set_line_pair(i, now_cycles + (target_cycles[i] > now_cycles ? 1 : -1),
+                        $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+          moving = 1;
+        end
+      end
+      if (moving) wait_cycles(400);
+    end
+    foreach (link_a[i]) set_line_pair(i, target_cycles[i], target_phase[i]);
+    wait_cycles(200);
+  endtask
+
+  task automatic random_delays();
+    int cycles [$];
+    int phase [$];
+    foreach (link_a[i]) begin
+      cycles.push_back($urandom_range(0, 12));
+      phase.push_back($urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+    end
+    step_links_to(cycles, phase);
+  endtask
+
+  // -------------------------------------------------------------------
+  // Hits
+  // -------------------------------------------------------------------
+
+  // A pulse too close to another on the same channel would merge with it: not sent
+  longint pulses [CHIPS][NCH][$];
+
+  task automatic disc_pulse(int k, int channel, longint when, int offset_ps);
+    foreach (pulses[k][channel][i])
+      if (pulses[k][channel][i] > when - 8 && pulses[k][channel][i] < when + 8) return;
+    pulses[k][channel].push_back(when);
+    disc_requests[k].push_back('{channel: channel, when: when, offset_ps: offset_ps,
+                                 high_cycles: 3});
+    model.note_disc(k, channel, when);
+  endtask
+
+  function automatic int random_offset();
+    return $urandom_range(1, int'(CLK_PERIOD_PS) - 1);
+  endfunction
+
+  // Random hits spread over every chip; each channel's hits far enough apart to be taken
+  task automatic random_hits(int per_chip, longint first, int span);
+    for (int k = 0; k < CHIPS; k++) begin
+      longint next_free [NCH];
+      foreach (next_free[c]) next_free[c] = first;
+      for (int i = 0; i < per_chip; i++) begin
+        automatic int c = $urandom_range(0, NCH - 1);
+        automatic longint when = first + longint'($urandom_range(0, span));
+        if (when < next_free[c]) when = next_free[c];
+        next_free[c] = when + 200;
+        disc_pulse(k, c, when, random_offset());
+      end
+    end
+  endtask
+
+  // Wait until the controller has seen no packet start for a while
+  task automatic drain(int extra = 0);
+    int last;
+    wait_cycles(2000 + 600 * depth_max() + extra);
+    do begin
+      last = u_ctl.sops_received;
+      wait_cycles(3000);
+    end while (u_ctl.sops_received != last);
+  endtask
+
+  function automatic int depth_max();
+    int d = 0;
+    foreach (depth[k]) if (depth[k] > d) d = depth[k];
+    return d;
+  endfunction
+
+  function automatic int compare_all(string what);
+    int n = 0;
+    for (int k = 0; k < CHIPS; k++) n += model.compare(k, what);
+    return n;
+  endfunction
+
+  function automatic void no_error_reports(string what);
+    for (int k = 0; k < CHIPS; k++)
+      foreach (model.seen_errors[k][i])
+        fail($sformatf("%s: chip %0d error report %s", what, k,
+                       packet_str(model.seen_errors[k][i].kind, model.seen_errors[k][i].bits)));
+  endfunction
+
+  // Error reports of class TRIGGER count exactly the flagged summaries, nothing else is reported
+  function automatic void check_trigger_reports(string what);
+    for (int k = 0; k < CHIPS; k++) begin
+      int events = 0;
+      foreach (model.seen_errors[k][i]) begin
+        automatic logic [63:0] p = model.seen_errors[k][i].bits;
+        if (p[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] == NBK_ERR_TRIGGER)
+          events += int'(p[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+        else
+          fail($sformatf("%s: chip %0d error report %s", what, k,
+                         packet_str(model.seen_errors[k][i].kind, p)));
+      end
+      check(events == model.flagged_summaries[k],
+            $sformatf("%s: chip %0d reported %0d TRIGGER events, the model flags %0d summaries",
+                      what, k, events, model.flagged_summaries[k]));
+    end
+  endfunction
+
+  // Common start of every test: reset with random delays, bootstrap
+  task automatic reset_and_bootstrap();
+    foreach (link_a[i]) set_line_pair(i, $urandom_range(0, 12),
+                                      $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+    for (int k = 0; k < CHIPS; k++) begin
+      chip_rst_n[k] = 1'b1;
+      model.depth[k] = depth[k];
+    end
+    model.sync_guard = 1000 + 600 * (depth_max() + 1);
+    rst_n = 1'b0;
+    wait_cycles(20);
+    rst_n = 1'b1;
+    u_ctl.send_flow_state();
+    wait_cycles(1000);
+    bootstrap();
+  endtask
+
+  task automatic bring_up();
+    build_tree();
+    list_links();
+    reset_and_bootstrap();
+    probe_all();
+  endtask
+
+  `include "nbk_tile_tests.svh"
+
+  // -------------------------------------------------------------------
+  // Test selection and end of run
+  // -------------------------------------------------------------------
+
+  initial begin
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    wait_cycles(int'(timeout_cycles));
+    $display("ERROR watchdog: %0d cycles", timeout_cycles);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    for (int k = 0; k < CHIPS; k++) chip_rst_n[k] = 1'b1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($urandom(seed));
+    model = new(CHIPS);
+    void'($value$plusargs("model_skew=%d", model.stamp_skew));
+    $display("test %s seed %0d tile %0d x %0d", test_name, seed, ROWS, COLS);
+    case (test_name)
+      "tile_bootstrap_regs": test_bootstrap_regs();
+      "tile_align": test_align();
+      "tile_stream": test_stream();
+      "tile_triggered": test_triggered();
+      "tile_backpressure": test_backpressure();
+      "tile_bitflips": test_bitflips();
+      "tile_chip_reset": test_chip_reset();
+      "tile_link_reset": test_link_reset();
+      "tile_sync_pending": test_sync_pending();
+      "tile_probe_step": test_probe_step();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("checks %0d errors %0d", check_count, error_count);
+    if (error_count == 0 && check_count > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

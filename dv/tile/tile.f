@@ -1,0 +1,9 @@
+--timescale 1ps/1ps
+-f rtl/nbk_chip.f
++incdir+rtl/include
++incdir+dv/tile
+dv/tile/nbk_tile_pkg.sv
+dv/tile/nbk_link_line.sv
+dv/tile/nbk_ctl_bfm.sv
+dv/tile/nbk_fe_bfm.sv
+dv/tile/nbk_tile_tb.sv
