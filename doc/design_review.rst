@@ -36,7 +36,7 @@ covering test does not exist yet, and the README lists it.
        older epochs first, and the matcher converts older-epoch records by
        the Δ of up to three pending syncs. A fourth flags the oldest records
        as stale.
-     - ``merge_markers``, ``matcher_sync``, ``matcher_stale``. Tile alignment across two close syncs is not yet written.
+     - ``merge_markers``, ``matcher_sync``, ``matcher_stale``, ``tile_sync_pending`` (hits pending across two close syncs on the 2 x 2 tile).
    * - 3
      - A channel drop run ordered by its last stamp is decided after a
        trigger whose window held some of its hits has retired, so that
@@ -54,7 +54,7 @@ covering test does not exist yet, and the README lists it.
      - The drift counter is never cleared by a probe. It is latched at the
        reply's arrival edge, and the effective delay is taken at every SYNC
        and TRIG arrival edge.
-     - ``link_drift``, ``review_probe_repick``, ``timing_design_smoke``.
+     - ``link_drift``, ``review_probe_repick``, ``timing_design_smoke``, ``tile_probe_step`` (delay steps around a probe and a sync on the 2 x 2 tile).
    * - 5
      - Failover, or switching back when the old port relocks, sends new
        packets on a short path while older ones still wait on the old path,
@@ -124,7 +124,7 @@ covering test does not exist yet, and the README lists it.
      - medium
      - The tile is bootstrapped once, and each draw changes delays and
        phases, probes, syncs and checks.
-     - Not yet: the larger tiles are not yet run in CI.
+     - ``tile_align`` bootstraps once and changes delays and phases per draw. The 50-draw runs on 4 x 4 and 2 x 10 tiles (``tile_align_4x4``, ``tile_align_2x10``) measure their own wall time.
    * - 14
      - After a picker re-pick, a second probe halves a round trip that
        contains the drift once, and every chip below runs one tick off. If
