@@ -93,3 +93,56 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 
 ## Known issues
 
+Each entry is a missed target, an unmet or skipped check, a known-failing
+test or a weakness, with its reason.
+
+- The time-stamp alignment target (0 ticks over 50 draws on a 4 x 4 and a
+  2 x 10 tile) has not been measured yet. The tests `tile_align_4x4` and
+  `tile_align_2x10` are registered and run in `make test`; the 2 x 2 tile
+  passes `tile_align` over 5 draws.
+- The root-port throughput target (97% of line capacity with 16 chips
+  saturating) and the 1,800-hit burst target have no test yet.
+- `tile_link_reset` fails (registered as a known failure): after a soft link
+  reset of both ends of a link, the transmitter restarts on another bit phase
+  and the far receiver counts a picker move, so `DRIFT` reads 1 and `DELAY`
+  shows asym. Stamps after the next sync are still exact in that test.
+- `router_model_cex_3` fails (known failure): the test expects a data packet
+  arriving on the upstream port to be counted as a hop kill, a rule proposed
+  by the route model that the specification did not adopt.
+- `router_model_cex_6` fails (known failure): the test expects the release
+  reply first on the new port after a failover, which the specification does
+  not guarantee, and it waits for a packet offer while the transmitter is
+  not ready, which the stream rules exclude.
+- A packet already in a transmitter's holding register when the far end is
+  at XOFF stays bound to the old port after a failover and can be overtaken
+  or lost if that link is dead.
+- A second failover before the first flush marker is sent replaces that
+  marker.
+- The drift counter does not follow delay changes made while a receiver is
+  unlocked. After a relock or a soft link reset, both ends must be reset and
+  the link probed again.
+- The tile reference model has no cross, periodic or injection sources and
+  no drop runs, and it counts a summary's hits as sample packets (the tile
+  tests use single-sample hits, where both readings agree).
+- Tile tests not yet written: TRIG bit flips with a route change, failover at
+  tile level, 2^24 marker and full-buffer cases, routes over 15 hops,
+  conversions ending at the deadline.
+- Loopback and PRBS modes are tested only by the link designer's smoke test,
+  not by the link testbench.
+- The channel controller's only unit test was written with its RTL, so it is
+  not an independent check.
+- The matcher's queue for late, busy and missed summaries holds 16. Beyond
+  that those summaries are lost while the counters stay exact.
+- While a chip is held, any command other than the releasing write stalls its
+  configuration, so the controller must send none.
+- Timing at 64 MHz is not signed off. `make synth` has not completed at full
+  size. A pre-layout run at 8 channels found -15.2 ns on the command decode
+  into the per-channel counters, which the configuration unit now pipelines;
+  the run has not been repeated. The chip is about 261,000 cells at 8
+  channels (about half of them buffers from mapping), far past 40,000, so
+  `make pnr` lays it out unit by unit. Only the hit buffer has been routed
+  (0 router DRC violations), and its final checks did not complete.
+- `make coverage` and `make formal` are not yet part of CI, and coverage has
+  not been measured on the whole suite.
+- Verible cannot parse the `` `pragma diagnostic `` lines used for slang
+  waivers, so files that carry them are not checked by the formatter.
