@@ -43,6 +43,7 @@ TEST_router_model_cex_2_ARGS := +seed=22 +test=model_cex_2 +timeout=400000
 TESTS += router_model_cex_3
 TEST_router_model_cex_3_BENCH := router_tb
 TEST_router_model_cex_3_ARGS := +seed=23 +test=model_cex_3 +timeout=400000
+TEST_router_model_cex_3_XFAIL := expects a data packet on the upstream port to count as a hop kill, a rule the specification did not adopt
 
 TESTS += router_model_cex_4
 TEST_router_model_cex_4_BENCH := router_tb
