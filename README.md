@@ -102,10 +102,14 @@ test or a weakness, with its reason.
   passes `tile_align` over 5 draws.
 - The root-port throughput target (97% of line capacity with 16 chips
   saturating) and the 1,800-hit burst target have no test yet.
-- `tile_link_reset` fails (registered as a known failure): after a soft link
-  reset of both ends of a link, the transmitter restarts on another bit phase
-  and the far receiver counts a picker move, so `DRIFT` reads 1 and `DELAY`
-  shows asym. Stamps after the next sync are still exact in that test.
+- `tile_link_reset` and `tile_bitflips` are registered as known failures.
+  Each passed in one build and failed in another with the same seed, so the
+  outcome depends on the random initial state, which is not yet analysed.
+  In the failing runs, `tile_link_reset` found that after a soft link reset
+  of both ends the far receiver counted a picker move (`DRIFT` 1, `DELAY`
+  with asym), and `tile_bitflips` found a receiver that lost lock under the
+  test's flips where the test expects none. Stamps after the next sync were
+  still exact.
 - `router_model_cex_3` fails (known failure): the test expects a data packet
   arriving on the upstream port to be counted as a hop kill, a rule proposed
   by the route model that the specification did not adopt.
