@@ -1,0 +1,2 @@
+-f dv/matcher/nbk_matcher_tb.f
+-f formal/props.f

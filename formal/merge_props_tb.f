@@ -1,0 +1,2 @@
+-f dv/merge/nbk_merge_tb.f
+-f formal/props.f

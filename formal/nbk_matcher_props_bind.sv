@@ -1,0 +1,13 @@
+// Hit assertions in every nbk_matcher
+bind nbk_matcher nbk_matcher_props u_matcher_props (
+    .clk        (clk),
+    .rst        (rst),
+    .readout    (readout),
+    .s_rec_valid(s_rec_valid),
+    .s_rec_ready(s_rec_ready),
+    .s_rec_data (s_rec_data),
+    .m_evt_valid(m_evt_valid),
+    .m_evt_ready(m_evt_ready),
+    .m_evt_kind (m_evt_kind),
+    .m_evt_body (m_evt_body)
+);

@@ -1,0 +1,68 @@
+// Output order of the time-order merge, as concurrent assertions
+module nbk_merge_props (
+    input logic        clk,
+    input logic        rst,
+    input logic [ 1:0] epoch,
+    input logic        m_rec_valid,
+    input logic [63:0] m_rec_data
+);
+
+  `include "nbk_defs.vh"
+
+  // Key order: a larger epoch age first, then a sync marker, then the stamp
+  function automatic logic key_older(logic [1:0] age_a, logic first_a, logic [31:0] stamp_a,
+                                     logic [1:0] age_b, logic first_b, logic [31:0] stamp_b);
+    logic [31:0] difference;
+    difference = stamp_a - stamp_b;
+    if (age_a != age_b) return age_a > age_b;
+    if (first_a != first_b) return first_a;
+    if (first_a) return 1'b0;
+    return difference[31];
+  endfunction
+
+  wire [ 1:0] kind = m_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+  wire [ 1:0] record_epoch = m_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+  wire [31:0] stamp = m_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  wire [ 5:0] channel = m_rec_data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
+  wire        first = kind == NBK_REC_SYNC_MARKER;
+
+  // Record that left last
+  logic        last_valid;
+  logic [ 1:0] last_kind;
+  logic [ 1:0] last_epoch;
+  logic [31:0] last_stamp;
+  logic [ 5:0] last_channel;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_valid <= 1'b0;
+    end else if (m_rec_valid) begin
+      last_valid   <= 1'b1;
+      last_kind    <= kind;
+      last_epoch   <= record_epoch;
+      last_stamp   <= stamp;
+      last_channel <= channel;
+    end
+  end
+
+  wire last_first = last_kind == NBK_REC_SYNC_MARKER;
+  wire same_key = (record_epoch == last_epoch) && !first && !last_first && (stamp == last_stamp);
+  wire last_counted = (last_kind == NBK_REC_HIT) || (last_kind == NBK_REC_RUN);
+  wire ordered = !key_older(
+      epoch - record_epoch, first, stamp, epoch - last_epoch, last_first, last_stamp
+  );
+
+  assert property (@(posedge clk) disable iff (rst) m_rec_valid && last_valid |-> ordered)
+  else $error("nbk_merge_props: record 'h%016h older than the one before it", m_rec_data);
+
+  assert property (@(posedge clk) disable iff (rst)
+      m_rec_valid && last_valid && same_key && kind == NBK_REC_TIME_MARKER |-> !last_counted)
+  else $error("nbk_merge_props: time marker 'h%08h after a record of the same stamp", stamp);
+
+  assert property (@(posedge clk) disable iff (rst)
+      m_rec_valid && last_valid && same_key && kind == NBK_REC_HIT && last_kind == NBK_REC_HIT
+      |-> channel >= last_channel)
+  else $error("nbk_merge_props: channel %0d after channel %0d at stamp 'h%08h", channel,
+              last_channel, stamp);
+
+endmodule
