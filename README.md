@@ -148,5 +148,10 @@ test or a weakness, with its reason.
   (0 router DRC violations), and its final checks did not complete.
 - `make coverage` and `make formal` are not yet part of CI, and coverage has
   not been measured on the whole suite.
+- The SymbiYosys checks are bounded, not full proofs: `router_once` to depth
+  11, `merge_order` to depth 9 (16 channels, 10-bit time), `matcher_once`
+  to depth 14 (18-bit time, one epoch). k-induction and PDR did not close.
+  At depth 11 the router check never fills a data FIFO, so a planted late
+  XOFF is not caught by it (the SVA version in simulation does catch it).
 - Verible cannot parse the `` `pragma diagnostic `` lines used for slang
   waivers, so files that carry them are not checked by the formatter.
