@@ -66,13 +66,29 @@ BENCH_tile_2x10_TOP := nbk_tile_tb
 BENCH_tile_2x10_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=10
 BENCH_tile_2x10_OPT := -O1
 
+# Three draws each in every run; the 50-draw target runs take about two hours
+# each and are registered only with TILE_TARGETS=1
 TESTS += tile_align_4x4
 TEST_tile_align_4x4_BENCH := tile_4x4
-TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=50 +timeout=20000000
+TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=3 +timeout=20000000
+TEST_tile_align_4x4_TIMEOUT := 1800
 
 TESTS += tile_align_2x10
 TEST_tile_align_2x10_BENCH := tile_2x10
-TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=50 +timeout=20000000
+TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +timeout=20000000
+TEST_tile_align_2x10_TIMEOUT := 1800
+
+ifdef TILE_TARGETS
+TESTS += tile_align_4x4_target
+TEST_tile_align_4x4_target_BENCH := tile_4x4
+TEST_tile_align_4x4_target_ARGS := +seed=11 +test=tile_align +draws=50 +timeout=200000000
+TEST_tile_align_4x4_target_TIMEOUT := 14400
+
+TESTS += tile_align_2x10_target
+TEST_tile_align_2x10_target_BENCH := tile_2x10
+TEST_tile_align_2x10_target_ARGS := +seed=12 +test=tile_align +draws=50 +timeout=200000000
+TEST_tile_align_2x10_target_TIMEOUT := 14400
+endif
 
 # Design review cases: pending hits across two quick syncs, delay steps around a probe
 TESTS += tile_sync_pending

@@ -97,9 +97,12 @@ Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
 - The time-stamp alignment target (0 ticks over 50 draws on a 4 x 4 and a
-  2 x 10 tile) has not been measured yet. The tests `tile_align_4x4` and
-  `tile_align_2x10` are registered and run in `make test`; the 2 x 2 tile
-  passes `tile_align` over 5 draws.
+  2 x 10 tile) has not been measured: a draw of a 4 x 4 tile takes about
+  2.5 minutes of simulation, so 50 draws take about two hours a tile. Those
+  runs are `make test TILE_TARGETS=1 T="tile_align_4x4_target
+  tile_align_2x10_target"`. `make test` runs three draws on each
+  (`tile_align_4x4`, `tile_align_2x10`) and five on the 2 x 2 tile
+  (`tile_align`).
 - The root-port throughput target (97% of line capacity with 16 chips
   saturating) and the 1,800-hit burst target have no test yet.
 - `tile_link_reset` and `tile_bitflips` are registered as known failures.
