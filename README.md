@@ -90,6 +90,9 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
+| router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 9 and 14, no counterexample | `make formal` |
+| time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
+| time-stamp alignment, 4 x 4 and 2 x 10 tiles | 0 ticks over 50 draws each | not measured (three draws each run in `make test`) | `make test TILE_TARGETS=1` |
 
 ## Known issues
 
