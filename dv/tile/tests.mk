@@ -66,19 +66,20 @@ BENCH_tile_2x10_TOP := nbk_tile_tb
 BENCH_tile_2x10_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=10
 BENCH_tile_2x10_OPT := -O1
 
-# Three draws each in every run; the 50-draw target runs take about two hours
-# each and are registered only with TILE_TARGETS=1
+# Three draws on the 4 x 4 tile in every run. The 2 x 10 tile, whose ten-hop
+# bootstrap alone takes over ten minutes, and the 50-draw target runs, about
+# two hours a tile, are registered only with TILE_TARGETS=1
 TESTS += tile_align_4x4
 TEST_tile_align_4x4_BENCH := tile_4x4
 TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=3 +timeout=20000000
 TEST_tile_align_4x4_TIMEOUT := 1800
 
+ifdef TILE_TARGETS
 TESTS += tile_align_2x10
 TEST_tile_align_2x10_BENCH := tile_2x10
 TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +timeout=20000000
-TEST_tile_align_2x10_TIMEOUT := 1800
+TEST_tile_align_2x10_TIMEOUT := 3600
 
-ifdef TILE_TARGETS
 TESTS += tile_align_4x4_target
 TEST_tile_align_4x4_target_BENCH := tile_4x4
 TEST_tile_align_4x4_target_ARGS := +seed=11 +test=tile_align +draws=50 +timeout=200000000

@@ -92,7 +92,8 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 9 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 and 2 x 10 tiles | 0 ticks over 50 draws each | not measured (three draws each run in `make test`) | `make test TILE_TARGETS=1` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | not measured (0 ticks over the three draws of `tile_align_4x4`) | `make test TILE_TARGETS=1 T=tile_align_4x4_target` |
+| time-stamp alignment, 2 x 10 tile | 0 ticks over 50 draws | not measured | `make test TILE_TARGETS=1 T=tile_align_2x10_target` |
 
 ## Known issues
 
@@ -103,9 +104,11 @@ test or a weakness, with its reason.
   2 x 10 tile) has not been measured: a draw of a 4 x 4 tile takes about
   2.5 minutes of simulation, so 50 draws take about two hours a tile. Those
   runs are `make test TILE_TARGETS=1 T="tile_align_4x4_target
-  tile_align_2x10_target"`. `make test` runs three draws on each
-  (`tile_align_4x4`, `tile_align_2x10`) and five on the 2 x 2 tile
-  (`tile_align`).
+  tile_align_2x10_target"`. `make test` runs three draws on the 4 x 4
+  tile (`tile_align_4x4`) and five on the 2 x 2 tile (`tile_align`). The
+  2 x 10 tile has not been run to completion: its bootstrap alone took over
+  ten minutes, and `tile_align_2x10` (three draws) is registered only with
+  `TILE_TARGETS=1`.
 - The root-port throughput target (97% of line capacity with 16 chips
   saturating) and the 1,800-hit burst target have no test yet.
 - `tile_link_reset` and `tile_bitflips` are registered as known failures.
