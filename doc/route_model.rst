@@ -270,9 +270,12 @@ can fire, faults were planted in scratch copies of the final model:
 Cycle model of the output stage
 -------------------------------
 
-The router reads the upstream port in the cycle it loads a packet into that
-port's output register, and the transmitter starts the packet later, once
-the far end is XON. A route change or failover in between leaves the packet
+The first router design read the upstream port in the cycle it loaded a
+packet into that port's output register, and the transmitter started the
+packet later, once the far end was XON. The router now keeps a packet in its
+input until a transmitter takes it, which is the fix below, and the only
+packet still bound early is the one in the transmitter's own holding
+register. A route change or failover in between leaves the packet
 bound to the old port, so the route state is read in one cycle and acted on
 later. ``model/route_pipe.m`` follows this stage for one chip through a
 failover, cycle by cycle. Each step is one clock, and the clock's inputs are
