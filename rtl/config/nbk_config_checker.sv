@@ -28,6 +28,14 @@ module nbk_config_checker (
     input logic        reply_room
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   localparam int ACTION_CLEAR_BIT = 4;
@@ -45,14 +53,14 @@ module nbk_config_checker (
   wire        cmd_write = s_cmd_data[NBK_CMD_WRITE];
 
   // Streams
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_reply_valid && !m_reply_ready |=> m_reply_valid &&
       $stable(
       {m_reply_payload, m_reply_port_valid, m_reply_port, m_reply_hold_mark}
   ))
   else $error("nbk_config: reply changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(
       {s_cmd_data, s_cmd_port}
   ))
@@ -61,7 +69,7 @@ module nbk_config_checker (
   assert property (@(posedge clk) rst |=> !m_reply_valid)
   else $error("nbk_config: reply valid in reset");
 
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$isunknown(
       {
         s_cmd_ready,
         m_reply_valid,
@@ -103,26 +111,26 @@ module nbk_config_checker (
   end
 
   // One command in flight, and its reply always finds room
-  assert property (@(posedge clk) disable iff (rst) cmd_fire |=> !s_cmd_ready [* PULSE_DELAY - 1])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_fire |=> !s_cmd_ready [* PULSE_DELAY - 1])
   else $error("nbk_config: command taken while another is in flight");
 
-  assert property (@(posedge clk) disable iff (rst) answer_valid_reg |-> reply_room)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) answer_valid_reg |-> reply_room)
   else $error("nbk_config: reply queue full when a reply arrives");
 
   // Pulses follow the write that caused them
-  assert property (@(posedge clk) disable iff (rst) route_write |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) route_write |-> $past(
       cmd_fire && cmd_write && cmd_addr == NBK_REG_ROUTE, PULSE_DELAY
   ))
   else $error("nbk_config: route_write without a ROUTE write");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (probe_request != 4'd0 || probe_all_request || clear_counters) |->
       $past(
       cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION, PULSE_DELAY
   ))
   else $error("nbk_config: action pulse without an ACTION write");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION |-> ##PULSE_DELAY
       probe_request == $past(
       cmd_wdata[3:0], PULSE_DELAY
@@ -134,14 +142,14 @@ module nbk_config_checker (
   else $error("nbk_config: action pulses do not match the write");
 
   // Hold mark only on a ROUTE reply that sets hold
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_reply_valid && m_reply_hold_mark |->
       m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO] == NBK_REG_ROUTE &&
       m_reply_payload[NBK_REPLY_DATA_LO-PAYLOAD_LO+ROUTE_HOLD_BIT])
   else $error("nbk_config: hold mark on a reply that does not set hold");
 
   // Command enable follows the upstream port
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       upstream_change && upstream_valid_reg && cfg_cmd_enable[upstream_old] |=>
       cfg_cmd_enable[$past(
       upstream_new
@@ -149,13 +157,13 @@ module nbk_config_checker (
   else $error("nbk_config: command enable did not move to the new upstream port");
 
   // Test modes only while the test time runs
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cfg_port_mode != 8'd0 |-> test_time_left_reg != 24'd0)
   else $error("nbk_config: test mode with no test time left");
 
   // Soft link resets last exactly the specified time
   for (genvar port = 0; port < NBK_NUM_PORTS; port++) begin : g_port
-    assert property (@(posedge clk) disable iff (rst) $rose(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $rose(
         port_soft_reset[port]
     ) |-> port_soft_reset[port] [* NBK_LINK_RESET_CYCLES])
     else

@@ -27,6 +27,14 @@ module nbk_channel_checker #(
     input logic               drop_event
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   wire         entry_run = fifo_entry[NBK_ENT_RUN];
@@ -54,7 +62,7 @@ module nbk_channel_checker #(
   // Deadline: every hit is written while its stamp is still newer than
   // now - HORIZON. edge_epoch shows the epoch of two cycles back, so the
   // check runs two cycles late and only when that epoch is the entry's.
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       fifo_push && !entry_run, 2
   ) && $past(
       entry_epoch, 2
@@ -75,11 +83,11 @@ module nbk_channel_checker #(
 
   // A drop run is written with two older entries ahead of it, so the head
   // the merge sees stays older than the run
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fifo_push && entry_run |-> fifo_count == COUNT_W'(NBK_CHANNEL_FIFO_DEPTH - 2))
   else $error("nbk_channel %0d: run written at FIFO level %0d", CHANNEL, fifo_count);
 
-  assert property (@(posedge clk) disable iff (rst) fifo_push |-> fifo_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fifo_push |-> fifo_ready)
   else $error("nbk_channel %0d: write into a full FIFO", CHANNEL);
 
   // A pending injection never waits behind a hit with a newer stamp
@@ -90,7 +98,7 @@ module nbk_channel_checker #(
     return difference > 0;
   endfunction
 
-  assert property (@(posedge clk) disable iff (rst) hit_complete && inject_pending_reg |-> !newer(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) hit_complete && inject_pending_reg |-> !newer(
       seq_stamp_reg, seq_epoch_reg, inject_stamp_reg, inject_epoch_reg
   ))
   else
@@ -102,10 +110,10 @@ module nbk_channel_checker #(
     );
 
   // Conversions and events
-  assert property (@(posedge clk) disable iff (rst) adc_start |=> !adc_start)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) adc_start |=> !adc_start)
   else $error("nbk_channel %0d: adc_start high for two cycles", CHANNEL);
 
-  assert property (@(posedge clk) disable iff (rst) !(hit_event && drop_event))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(hit_event && drop_event))
   else $error("nbk_channel %0d: one hit both written and dropped", CHANNEL);
 
   assert property (@(posedge clk) rst |=> !adc_start)

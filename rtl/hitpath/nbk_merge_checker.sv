@@ -23,6 +23,14 @@ module nbk_merge_checker #(
     input logic [                     1:0] low_water_epoch
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   localparam int AGES = 1 << NBK_EPOCH_W;
@@ -38,22 +46,22 @@ module nbk_merge_checker #(
   endfunction
 
   // Interface assumptions of the timing unit
-  assert property (@(posedge clk) disable iff (rst) s_smark_valid == sync_load)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_smark_valid == sync_load)
   else $error("nbk_merge: sync marker and sync_load not in the same cycle");
 
-  assert property (@(posedge clk) disable iff (rst) sync_load |-> epoch == $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> epoch == $past(
       epoch
   ) + 2'd1 && s_smark_epoch == epoch)
   else $error("nbk_merge: epoch %0d at a sync after %0d", epoch, $past(epoch));
 
-  assert property (@(posedge clk) disable iff (rst) s_tmark_valid |-> tmark_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_tmark_valid |-> tmark_ready)
   else $error("nbk_merge: time marker lost at a full queue");
 
-  assert property (@(posedge clk) disable iff (rst) s_smark_valid |-> smark_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_smark_valid |-> smark_ready)
   else $error("nbk_merge: sync marker lost at a full queue");
 
   // Heads are taken only when offered
-  assert property (@(posedge clk) disable iff (rst) (s_head_ready & ~s_head_valid) == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (s_head_ready & ~s_head_valid) == '0)
   else $error("nbk_merge: ready %h on a head that is not valid", s_head_ready & ~s_head_valid);
 
   // Own release rule: the tile time of each ended epoch carried on, and the
@@ -108,7 +116,7 @@ module nbk_merge_checker #(
   endfunction
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_release
-    assert property (@(posedge clk) disable iff (rst) s_head_ready[c] |-> releasable(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) s_head_ready[c] |-> releasable(
         s_head_data[c*NBK_ENT_W+:NBK_ENT_W]
     ))
     else $error("nbk_merge: channel %0d head taken before it was releasable", c);
@@ -171,7 +179,7 @@ module nbk_merge_checker #(
   end
 
   // Samples of a hit on consecutive clocks
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_rec_valid && kind == NBK_REC_HIT && m_rec_data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] != 0
       |-> $past(
       m_rec_valid
@@ -208,7 +216,7 @@ module nbk_merge_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_rec_valid && (kind == NBK_REC_HIT || kind == NBK_REC_RUN)
       |-> !older(
       record_epoch, record_stamp, low_water_epoch, low_water

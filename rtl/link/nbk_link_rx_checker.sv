@@ -12,6 +12,14 @@ module nbk_link_rx_checker (
     input logic       lock_lost_event
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam logic [2:0] LAST_KGROUP_TYPE = 3'd4;
 
   bit packet_open;
@@ -36,19 +44,19 @@ module nbk_link_rx_checker (
   end
 
   // Nothing is delivered without lock
-  assert property (@(posedge clk) disable iff (rst) m_sop_valid |-> $past(locked))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_sop_valid |-> $past(locked))
   else $error("nbk_link_rx: start-of-packet without lock");
 
-  assert property (@(posedge clk) disable iff (rst) m_kg_valid |-> $past(locked))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_kg_valid |-> $past(locked))
   else $error("nbk_link_rx: K-group without lock");
 
-  assert property (@(posedge clk) disable iff (rst) m_loop_valid |-> $past(locked))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_loop_valid |-> $past(locked))
   else $error("nbk_link_rx: loopback character without lock");
 
-  assert property (@(posedge clk) disable iff (rst) m_kg_valid |-> m_kg_type <= LAST_KGROUP_TYPE)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_kg_valid |-> m_kg_type <= LAST_KGROUP_TYPE)
   else $error("nbk_link_rx: K-group type %0d", m_kg_type);
 
-  assert property (@(posedge clk) disable iff (rst) lock_lost_event |-> !locked)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) lock_lost_event |-> !locked)
   else $error("nbk_link_rx: lock loss reported while locked");
 
 endmodule

@@ -29,14 +29,14 @@ module nbk_link_tx_checker (
   end
 
   // Serializer grid and reset level
-  assert property (@(posedge clk) disable iff (rst) $changed(link_tx) |-> phase == 2'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(link_tx) |-> phase == 2'd0)
   else $error("nbk_link_tx: link_tx changed off the bit grid");
 
   assert property (@(posedge clk) reset_seen && $past(rst) |-> !link_tx)
   else $error("nbk_link_tx: link_tx high after a reset cycle");
 
   // Packet input protocol
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       s_pkt_valid && !s_pkt_ready |=> s_pkt_valid && $stable(
       s_pkt_data
   ) && $stable(
@@ -44,7 +44,7 @@ module nbk_link_tx_checker (
   ))
   else $error("nbk_link_tx: packet changed or withdrawn before it was taken");
 
-  assert property (@(posedge clk) disable iff (rst) s_pkt_valid |-> s_pkt_kind <= KIND_LAST)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_pkt_valid |-> s_pkt_kind <= KIND_LAST)
   else $error("nbk_link_tx: packet kind %0d", s_pkt_kind);
 
   // At most one group starts per boundary, and only at a boundary
@@ -54,14 +54,14 @@ module nbk_link_tx_checker (
   assert property (@(posedge clk) disable iff (rst || test_mode) |request_ready |-> boundary)
   else $error("nbk_link_tx: K-group request taken off a character boundary");
 
-  assert property (@(posedge clk) disable iff (rst) probe_commit_valid |-> $past(boundary))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) probe_commit_valid |-> $past(boundary))
   else $error("nbk_link_tx: probe commit off a character boundary");
 
   // Test modes never hold a packet or group
-  assert property (@(posedge clk) disable iff (rst) test_mode |-> !group_open && !packet_open)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) test_mode |-> !group_open && !packet_open)
   else $error("nbk_link_tx: test mode inside a packet or group");
 
-  assert property (@(posedge clk) disable iff (rst) loop_count != 3'd0 |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) loop_count != 3'd0 |-> $past(
       port_mode
   ) == MODE_LOOPBACK)
   else $error("nbk_link_tx: loopback buffer kept outside loopback mode");

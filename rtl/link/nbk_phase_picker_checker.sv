@@ -11,6 +11,14 @@ module nbk_phase_picker_checker (
     input logic [7:0] drift
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int SHORT_PERIOD = 3;
   localparam int LONG_PERIOD = 5;
   localparam logic [1:0] SLOT_EDGE = 2'd2;
@@ -35,11 +43,11 @@ module nbk_phase_picker_checker (
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst) !(move_later && move_earlier))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(move_later && move_earlier))
   else $error("nbk_phase_picker: moves both ways pending");
 
   // The drift counter moves by one, and only where a move is applied
-  assert property (@(posedge clk) disable iff (rst) $changed(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(
       drift
   ) |-> $past(
       slot
@@ -50,7 +58,7 @@ module nbk_phase_picker_checker (
   )))
   else $error("nbk_phase_picker: drift changed without a move");
 
-  assert property (@(posedge clk) disable iff (rst) $changed(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(
       drift
   ) |-> (drift - $past(
       drift

@@ -10,6 +10,14 @@ module nbk_packet_builder_checker (
     input logic [ 1:0] m_pkt_kind
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   function automatic logic crc_good(input logic [1:0] kind, input logic [63:0] packet);
@@ -29,16 +37,16 @@ module nbk_packet_builder_checker (
       (m_pkt_data[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR);
 
   // Offered only together with ready
-  assert property (@(posedge clk) disable iff (rst) m_pkt_valid |-> m_pkt_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_pkt_valid |-> m_pkt_ready)
   else $error("nbk_packet_builder: valid without ready");
 
-  assert property (@(posedge clk) disable iff (rst) m_pkt_valid |-> crc_good(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_pkt_valid |-> crc_good(
       m_pkt_kind, m_pkt_data
   ) && m_pkt_data[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == '0)
   else $error("nbk_packet_builder: bad CRC or hop count in %h", m_pkt_data);
 
   // Replies first
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_pkt_valid && !is_reply |-> !reply_valid_reg && !s_reply_valid)
   else $error("nbk_packet_builder: packet passed a waiting reply");
 

@@ -34,6 +34,14 @@ module nbk_router_checker (
     input logic [ 63:0] forward_packet
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   function automatic logic crc_good(input logic [1:0] kind, input logic [63:0] packet);
@@ -54,7 +62,7 @@ module nbk_router_checker (
     assign command_level = int'(cmdq_level[p*3+:3]);
 
     // Transmit handshake
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_tx_valid[p] && !m_tx_ready[p] |=> port_rst[p] ||
         (m_tx_valid[p] && $stable(
         m_tx_data[p*64+:64]
@@ -63,31 +71,31 @@ module nbk_router_checker (
     )))
     else $error("nbk_router: port %0d output changed while stalled", p);
 
-    assert property (@(posedge clk) disable iff (rst) port_rst[p] |-> !m_tx_valid[p])
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) port_rst[p] |-> !m_tx_valid[p])
     else $error("nbk_router: packet offered to port %0d in reset", p);
 
     // Occupancy and receive state
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         data_level <= NBK_DATA_FIFO_PACKETS && command_level <= NBK_CMD_QUEUE_PACKETS)
     else $error("nbk_router: port %0d level above its queue size", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         data_level >= NBK_XOFF_LEVEL || command_level >= NBK_CMD_XOFF_LEVEL
         |-> fc_xoff[p])
     else $error("nbk_router: port %0d XON at level %0d/%0d", p, data_level, command_level);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         data_level <= NBK_XON_LEVEL && command_level <= NBK_CMD_XON_LEVEL |-> !fc_xoff[p])
     else $error("nbk_router: port %0d XOFF at level %0d/%0d", p, data_level, command_level);
 
-    assert property (@(posedge clk) disable iff (rst) port_rst[p] |=> fifo_level[p*4+:4] == 0)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) port_rst[p] |=> fifo_level[p*4+:4] == 0)
     else $error("nbk_router: port %0d queue kept through a reset", p);
 
     // Binding: a packet reaches a port only in the cycle the transmitter takes it
-    assert property (@(posedge clk) disable iff (rst) m_tx_valid[p] |-> m_tx_ready[p])
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) m_tx_valid[p] |-> m_tx_ready[p])
     else $error("nbk_router: packet offered to port %0d before its transmitter was ready", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         take_upstream[p] |-> upstream_valid && upstream_port == p && !hold_now)
     else
       $error(
@@ -99,14 +107,14 @@ module nbk_router_checker (
       );
 
     // Forwarded commands carry a good CRC
-    assert property (@(posedge clk) disable iff (rst) take_forward[p] |-> crc_good(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) take_forward[p] |-> crc_good(
         NBK_KIND_CTRL, forward_packet
     ))
     else $error("nbk_router: forwarded command with a bad CRC");
   end
 
   // Commands to configuration
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
       m_cmd_data
   ) && $stable(
@@ -115,39 +123,39 @@ module nbk_router_checker (
   else $error("nbk_router: command changed while stalled");
 
   // Local slot takes one packet at a time
-  assert property (@(posedge clk) disable iff (rst) s_local_valid && s_local_ready |=> !s_local_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_local_valid && s_local_ready |=> !s_local_ready)
   else $error("nbk_router: local slot accepted twice");
 
   // Route
-  assert property (@(posedge clk) disable iff (rst) upstream_valid |=> upstream_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) upstream_valid |=> upstream_valid)
   else $error("nbk_router: upstream port lost");
 
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       upstream_valid
   ) && upstream_port != $past(
       upstream_port
   ) |-> upstream_change)
   else $error("nbk_router: upstream port moved without a change pulse");
 
-  assert property (@(posedge clk) disable iff (rst) hold_now |-> take_upstream == 4'h0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) hold_now |-> take_upstream == 4'h0)
   else $error("nbk_router: upstream packet sent during hold");
 
-  assert property (@(posedge clk) disable iff (rst) failover_now |-> take_upstream == 4'h0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) failover_now |-> take_upstream == 4'h0)
   else $error("nbk_router: upstream packet bound to the port being left by failover");
 
   // An upstream input leaves only with a transmitter handshake
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       data_ready != 4'h0 || (local_upstream && local_take && !local_discard) |-> take_upstream != 4'h0)
   else $error("nbk_router: upstream input popped without a transmitter handshake");
 
-  assert property (@(posedge clk) disable iff (rst) $onehot0(take_upstream))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(take_upstream))
   else $error("nbk_router: upstream packet bound to two ports");
 
   // A flush marker not taken by the release is dropped
-  assert property (@(posedge clk) disable iff (rst) released |-> take_flush == 4'h0 ##1 !flush_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) released |-> take_flush == 4'h0 ##1 !flush_valid)
   else $error("nbk_router: flush marker kept past the release of hold");
 
-  assert property (@(posedge clk) disable iff (rst) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(grant))
   else $error("nbk_router: arbiter grant not one-hot");
 
 endmodule

@@ -12,6 +12,14 @@ module nbk_router_port_checker (
     input logic [63:0] forward_packet
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   `include "nbk_defs.vh"
 
   function automatic logic crc_good(input logic [1:0] kind, input logic [63:0] packet);
@@ -26,19 +34,19 @@ module nbk_router_port_checker (
   endfunction
 
   // Reservation held by the packet being received: 1 data, 2 command
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       data_occupancy_reg == data_count + 4'(reserve_reg == 2'd1))
   else $error("nbk_router_port: data level %0d, FIFO %0d", data_occupancy_reg, data_count);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       command_occupancy_reg == command_count + 3'(reserve_reg == 2'd2))
   else
     $error("nbk_router_port: command level %0d, queue %0d", command_occupancy_reg, command_count);
 
-  assert property (@(posedge clk) disable iff (rst) reserve_reg != 2'd3)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) reserve_reg != 2'd3)
   else $error("nbk_router_port: bad reservation state");
 
-  assert property (@(posedge clk) disable iff (rst) push_data |-> crc_good(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) push_data |-> crc_good(
       rx_pkt_kind, forward_packet
   ))
   else $error("nbk_router_port: forwarded packet with a bad CRC");

@@ -38,19 +38,27 @@ module nbk_timing_checker (
     input logic [ 3:0] m_probe_all_ready
 );
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int PORTS = 4;
   localparam int MARKER_SHIFT = 24;
   localparam int DELAY_STATUS_W = 18;
 
   // Counters
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) |-> res_time == $past(
       res_time
   ) + 16'd1)
   else $error("nbk_timing: residence counter did not count");
 
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) && !sync_load |-> now == $past(
       now
@@ -59,7 +67,7 @@ module nbk_timing_checker (
   ))
   else $error("nbk_timing: tile time moved without a sync");
 
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst
   ) && sync_load |-> now == $past(
       now
@@ -68,7 +76,7 @@ module nbk_timing_checker (
   ) + 2'd1)
   else $error("nbk_timing: sync load %h does not match delta %h", now, sync_delta);
 
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
       !rst, 1
   ) && $past(
       !rst, 2
@@ -80,29 +88,29 @@ module nbk_timing_checker (
   else $error("nbk_timing: edge_time %h is not the tile time two cycles back", edge_time);
 
   // Markers
-  assert property (@(posedge clk) disable iff (rst) now[MARKER_SHIFT-1:0] == '0 |-> m_tmark_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) now[MARKER_SHIFT-1:0] == '0 |-> m_tmark_valid)
   else $error("nbk_timing: no time marker at %h", now);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_tmark_valid |-> m_tmark_stamp[MARKER_SHIFT-1:0] == '0 &&
           m_tmark_stamp[31:MARKER_SHIFT] == now[31:MARKER_SHIFT] && m_tmark_epoch == epoch)
   else $error("nbk_timing: time marker stamp %h at %h", m_tmark_stamp, now);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_tmark_valid && !(now[MARKER_SHIFT-1:0] == '0) |-> sync_load)
   else $error("nbk_timing: time marker off a block boundary without a sync");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_smark_valid == sync_load && sync_count_event == sync_load &&
           (!m_smark_valid || m_smark_epoch == epoch))
   else $error("nbk_timing: sync marker and sync load disagree");
 
   // Periodic and injection
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       force_fire |-> force_time == now && force_epoch == epoch)
   else $error("nbk_timing: periodic trigger time %h at %h", force_time, now);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       inject_fire |-> inject_time == now && inject_epoch == epoch && now == $past(
       inj_time
   ))
@@ -124,40 +132,40 @@ module nbk_timing_checker (
 
   wire [6:0] trig_ahead = m_trig_id - trig_last;
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_trig_valid && trig_seen |-> trig_ahead != '0 && !trig_ahead[6])
   else $error("nbk_timing: trigger %0d is not new after %0d", m_trig_id, trig_last);
 
   // Per port
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assert property (@(posedge clk) disable iff (rst) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && $past(
         port_delay[p*DELAY_STATUS_W+DELAY_STATUS_W-1]
     ) |-> port_delay[p*DELAY_STATUS_W+DELAY_STATUS_W-1])
     else $error("nbk_timing: port %0d delay lost its valid bit", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_sync_valid[p] && !m_sync_ready[p] && port_up[p] |=> m_sync_valid[p])
     else $error("nbk_timing: SYNC request to port %0d dropped", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_trig_req_valid[p] && !m_trig_req_ready[p] && port_up[p] |=> m_trig_req_valid[p])
     else $error("nbk_timing: TRIG request to port %0d dropped", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_reply_valid[p] && !m_reply_ready[p] && port_up[p] |=> m_reply_valid[p])
     else $error("nbk_timing: reply request to port %0d dropped", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_probe_valid[p] && !m_probe_ready[p] && port_up[p] |=> m_probe_valid[p])
     else $error("nbk_timing: probe request to port %0d dropped", p);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_probe_all_valid[p] && !m_probe_all_ready[p] && port_up[p] |=> m_probe_all_valid[p])
     else $error("nbk_timing: PROBE_ALL request to port %0d dropped", p);
 
-    assert property (@(posedge clk) disable iff (rst) $past(
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
         !rst
     ) && (m_sync_valid[p] || m_trig_req_valid[p] || m_reply_valid[p] || m_probe_valid[p] ||
           m_probe_all_valid[p]) |-> $past(
