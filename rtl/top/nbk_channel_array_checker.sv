@@ -20,6 +20,14 @@ module nbk_channel_array_checker #(
   logic [             1:0] expected_epoch_reg;
   logic                    check_reg;
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   always @(posedge clk) begin
     check_reg          <= !rst;
     expected_time_reg  <= edge_time;
@@ -29,12 +37,12 @@ module nbk_channel_array_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst || !check_reg)
+  assert property (@(posedge clk) disable iff (rst || !check_reg || !reset_seen)
       cross_fire_reg == expected_fire_reg)
   else
     $error("nbk_channel_array: cross trigger %h, expected %h", cross_fire_reg, expected_fire_reg);
 
-  assert property (@(posedge clk) disable iff (rst || !check_reg)
+  assert property (@(posedge clk) disable iff (rst || !check_reg || !reset_seen)
       |cross_fire_reg |-> cross_time_reg == expected_time_reg &&
       cross_epoch_reg == expected_epoch_reg)
   else $error("nbk_channel_array: cross trigger stamp is not the edge time of the cycle before");
