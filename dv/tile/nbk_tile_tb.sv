@@ -19,12 +19,8 @@ module nbk_tile_tb #(
   // -------------------------------------------------------------------
 
   logic clk = 1'b0;
-  // The reset falls just after time 0 so the chips' reset synchronizers see
-  // an edge and reset before the first clock, as an asserted reset pin does
-  logic rst_n = 1'b1;
-  logic chip_rst_n [CHIPS] = '{default: 1'b1};
-
-  initial #1 rst_n = 1'b0;
+  logic rst_n = 1'b0;
+  logic chip_rst_n [CHIPS];
 
   initial begin
     #(CLK_FIRST_EDGE);

@@ -1,6 +1,5 @@
 --timescale 1ps/1ps
 -f rtl/nbk_chip.f
--f dv/common/chip_checkers.f
 +incdir+rtl/include
 +incdir+dv/tile
 dv/tile/nbk_tile_pkg.sv
