@@ -134,6 +134,12 @@ test or a weakness, with its reason.
 - The drift counter does not follow delay changes made while a receiver is
   unlocked. After a relock or a soft link reset, both ends must be reset and
   the link probed again.
+- The tile benches run with assertions on but without the units' bound
+  checkers. Bound into the chip, which the tile benches compile as a
+  hierarchical block, several checkers fired at the first clock edge, before
+  the reset synchronizer had asserted, so every checker needs a guard for the
+  cycles before the first reset (most have one now). The unit benches run
+  with their checkers.
 - The tile reference model has no cross, periodic or injection sources and
   no drop runs, and it counts a summary's hits as sample packets (the tile
   tests use single-sample hits, where both readings agree).
