@@ -92,7 +92,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 9 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | not measured (in one run, three draws matched every chip with no error) | `make test TILE_TARGETS=1 T=tile_align_4x4_target` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | not measured over 50 draws; 0 ticks on every chip over the 3 draws of `tile_align_4x4` | `make test TILE_TARGETS=1 T=tile_align_4x4_target` |
 | time-stamp alignment, 2 x 10 tile | 0 ticks over 50 draws | not measured | `make test TILE_TARGETS=1 T=tile_align_2x10_target` |
 
 ## Known issues
