@@ -2,21 +2,22 @@
 
 // Analog front end of one chip: discriminators and SAR converters
 module nbk_fe_bfm #(
-  parameter int CHIP = 0
+  parameter int CHIP = 0,
+  parameter int NCH = nbk_tile_pkg::NBK_NUM_CHANNELS
 ) (
   input  logic                                   clk,
-  output logic [nbk_tile_pkg::NBK_NUM_CHANNELS-1:0] disc,
-  input  logic [nbk_tile_pkg::NBK_NUM_CHANNELS-1:0] adc_start,
-  output logic [nbk_tile_pkg::NBK_NUM_CHANNELS-1:0] adc_done,
-  output logic [nbk_tile_pkg::NBK_NUM_CHANNELS*8-1:0] adc_code
+  output logic [NCH-1:0] disc,
+  input  logic [NCH-1:0] adc_start,
+  output logic [NCH-1:0] adc_done,
+  output logic [NCH*8-1:0] adc_code
 );
   import nbk_tile_pkg::*;
 
-  bit pending [NBK_NUM_CHANNELS];
-  longint start_at [NBK_NUM_CHANNELS];
-  longint done_at [NBK_NUM_CHANNELS];
-  logic [7:0] code_at [NBK_NUM_CHANNELS];
-  logic [NBK_NUM_CHANNELS-1:0] start_seen = '0;
+  bit pending [NCH];
+  longint start_at [NCH];
+  longint done_at [NCH];
+  logic [7:0] code_at [NCH];
+  logic [NCH-1:0] start_seen = '0;
 
   initial begin
     disc = '0;
@@ -60,7 +61,7 @@ module nbk_fe_bfm #(
   always @(posedge clk) begin
     automatic longint when = now_edge();
     adc_done <= '0;
-    for (int c = 0; c < NBK_NUM_CHANNELS; c++) begin
+    for (int c = 0; c < NCH; c++) begin
       if (adc_start[c] === 1'b1) begin
         if (start_seen[c])
           fail($sformatf("chip %0d channel %0d: adc_start high for two cycles", CHIP, c));

@@ -3,7 +3,8 @@
 // Tile of ROWS x COLS chips, one controller on the north port of chip 0
 module nbk_tile_tb #(
   parameter int ROWS = 2,
-  parameter int COLS = 2
+  parameter int COLS = 2,
+  parameter int NCH = nbk_tile_pkg::NBK_NUM_CHANNELS
 );
   import nbk_tile_pkg::*;
 
@@ -12,7 +13,6 @@ module nbk_tile_tb #(
   localparam int CTL_PORT = NBK_PORT_NORTH;
   localparam int LINE_CTL_DOWN = 4 * CHIPS;
   localparam int LINE_CTL_UP = 4 * CHIPS + 1;
-  localparam int NCH = NBK_NUM_CHANNELS;
 
   // -------------------------------------------------------------------
   // Clock, resets and chips
@@ -58,7 +58,9 @@ module nbk_tile_tb #(
   endfunction
 
   for (genvar k = 0; k < CHIPS; k++) begin : g_chip
-    nbk_chip u_chip (
+    nbk_chip #(
+      .NUM_CHANNELS(NCH)
+    ) u_chip (
       .clk(clk),
       .rst_n(rst_n & chip_rst_n[k]),
       .disc(disc[k]),
@@ -72,7 +74,10 @@ module nbk_tile_tb #(
       .fe_test_pulse_level(fe_test_pulse_level[k])
     );
 
-    nbk_fe_bfm #(.CHIP(k)) u_fe (
+    nbk_fe_bfm #(
+      .CHIP(k),
+      .NCH(NCH)
+    ) u_fe (
       .clk(clk),
       .disc(disc[k]),
       .adc_start(adc_start[k]),
