@@ -3,6 +3,10 @@
 
   mutants.py draw --unit NAME --files GLOB --count N --test TEST --seed S
   mutants.py run [--id ID ...]
+  mutants.py relocate
+
+Every row is a deliberate test bug: run applies it to a copy of the tree and
+never to rtl/ itself.
 
 draw picks lines with shuf, seeded, so the same arguments on the same table
 give the same rows. Half the lines (rounded up) are control lines:
@@ -31,6 +35,12 @@ runs its test there and classifies it:
 
 Only KILLED counts. Any other result fails the run unless the row is listed
 in the waiver file (id, reason), which may hold at most two rows.
+
+relocate follows edits of the RTL: a row whose old text has moved to another
+line of its file gets that line's number (the nearest one if the text occurs
+more than once). A row whose old text is nowhere in its file is printed as
+gone and left for the table's owner to remove. Lines starting with # in the
+table are comments.
 """
 
 import argparse
@@ -290,7 +300,7 @@ def read_table(path):
     if not os.path.exists(path):
         return rows
     for text in open(path, encoding="utf-8").read().splitlines():
-        if not text.strip() or text.startswith("id\t"):
+        if not text.strip() or text.startswith("id\t") or text.startswith("#"):
             continue
         fields = text.split("\t")
         if len(fields) != len(COLUMNS):
@@ -513,6 +523,42 @@ def run(args):
     return 0
 
 
+# Relocate
+
+
+def relocate(args):
+    path = os.path.join(ROOT, args.table)
+    lines = open(path, encoding="utf-8").read().split("\n")
+    gone = 0
+    moved = 0
+    for index, text in enumerate(lines):
+        if not text.strip() or text.startswith("id\t") or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        row = dict(zip(COLUMNS, fields))
+        old = unescape(row["old"])
+        source = os.path.join(ROOT, row["file"])
+        code = open(source, encoding="utf-8").read().split("\n") if os.path.exists(source) else []
+        number = int(row["line"])
+        if number <= len(code) and old in code[number - 1]:
+            continue
+        found = [n + 1 for n, line in enumerate(code) if old in line]
+        if not found:
+            print(f"{row['id']} gone: {row['file']} no longer holds: {old}")
+            gone += 1
+            continue
+        nearest = min(found, key=lambda n: abs(n - number))
+        note = f" ({len(found)} matches, nearest taken)" if len(found) > 1 else ""
+        print(f"{row['id']} {row['file']}: line {number} -> {nearest}{note}")
+        fields[COLUMNS.index("line")] = str(nearest)
+        lines[index] = "\t".join(fields)
+        moved += 1
+    with open(path, "w", encoding="utf-8") as out:
+        out.write("\n".join(lines))
+    print(f"relocate: {moved} rows moved, {gone} gone")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     commands = parser.add_subparsers(dest="command", required=True)
@@ -532,8 +578,15 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall clock seconds a run")
 
+    relocate_parser = commands.add_parser("relocate", help="follow moved lines")
+    relocate_parser.add_argument("--table", default=TABLE)
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    if args.command == "relocate":
+        return relocate(args)
+    return run(args)
 
 
 if __name__ == "__main__":

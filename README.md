@@ -70,7 +70,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on every shipped build and wrapper |
 | `make test` | every self-checking unit and tile test, assertions on, fixed seeds, random initial state; `T="a b"` runs chosen tests |
 | `make elab` | Yosys reads the whole chip and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | runs every mutant of `dv/mutants/mutants.tsv` against its test |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv`, a deliberate test bug, to a copy of the RTL and runs its test there, which must fail; `rtl/` itself is never changed |
 | `make model` | Rumur on `model/*.m` (outside CI; installs the `rumur` package if missing) |
 | `make formal` | SymbiYosys proofs of `formal/` (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` (outside CI) |
