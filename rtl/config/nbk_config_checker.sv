@@ -90,7 +90,7 @@ module nbk_config_checker (
   always @(posedge clk) begin
     if (rst) begin
       address_queue.delete();
-    end else begin
+    end else if (reset_seen) begin
       if (reply_pop) begin
         assert (address_queue.size() != 0)
         else $error("nbk_config: reply without a command");

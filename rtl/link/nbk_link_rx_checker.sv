@@ -28,7 +28,7 @@ module nbk_link_rx_checker (
   always @(posedge clk) begin
     if (rst) begin
       packet_open <= 1'b0;
-    end else begin
+    end else if (reset_seen) begin
       assert (!(m_pkt_valid && m_pkt_abort))
       else $error("nbk_link_rx: packet completed and aborted together");
       assert (!(m_pkt_valid || m_pkt_abort) || packet_open)

@@ -48,10 +48,10 @@ module nbk_link_tx_checker (
   else $error("nbk_link_tx: packet kind %0d", s_pkt_kind);
 
   // At most one group starts per boundary, and only at a boundary
-  assert property (@(posedge clk) disable iff (rst || test_mode) $onehot0(request_ready))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || test_mode) $onehot0(request_ready))
   else $error("nbk_link_tx: two K-group requests taken at once");
 
-  assert property (@(posedge clk) disable iff (rst || test_mode) |request_ready |-> boundary)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || test_mode) |request_ready |-> boundary)
   else $error("nbk_link_tx: K-group request taken off a character boundary");
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) probe_commit_valid |-> $past(boundary))

@@ -28,7 +28,7 @@ module nbk_phase_picker_checker (
 
   // One bit per period of 3 to 5 cycles while placed
   always @(posedge clk) begin
-    if (rst || restart || !placed) begin
+    if (rst || !reset_seen || restart || !placed) begin
       bit_seen         <= 1'b0;
       cycles_since_bit <= 0;
     end else if (bit_valid) begin

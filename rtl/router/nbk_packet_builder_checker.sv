@@ -59,7 +59,7 @@ module nbk_packet_builder_checker (
     if (rst) begin
       cycle_count <= 0;
       reported    <= '{default: 0};
-    end else begin
+    end else if (reset_seen) begin
       cycle_count <= cycle_count + 1;
       if (m_pkt_valid && is_error) begin
         automatic logic [3:0] error_class = m_pkt_data[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO];
