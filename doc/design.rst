@@ -65,6 +65,26 @@ crosses the synchronizer cannot corrupt it. The channel then runs one to four
 conversions, writes one FIFO entry per hit with all its codes, and stays
 blind for the hold-off.
 
+The channel is replicated 64 times, so we keep it small and never compare a
+stamp with the tile time. One 8-bit down counter times each conversion and
+then the hold-off. The deadline counter loads ``HORIZON`` in the cycle the
+sequence starts and counts down, and the deadline is reached when it gets to
+4, 6 or 7 for a periodic, self or cross start (the cycles from the stamp to
+the ``adc_start``, plus three). For example, a self-triggered hit stamped 1000
+with ``HORIZON`` = 40 raises ``adc_start`` at tile time 1003, and its
+conversion is aborted at 1037 unless ``adc_done`` comes by then. The FIFO stores 69 bits an entry, because a
+hit has no count and a run keeps its count in payload bits above its span,
+and the count field is filled in at the head. The channel number is not a
+parameter (the merge adds it to the record), so a flow that keeps hierarchy
+synthesizes the channel once for every instance.
+
+An injection must follow every sequence with an older or equal stamp. We tell
+those sequences apart by when they start rather than by comparing stamps.
+Counted from the injection cycle, a sequence started up to that cycle is
+older, a self or cross start in the next two cycles is older or equal, and so
+is a cross start in the third. The injection stamp and code are held once in
+``nbk_channel_array`` for all channels.
+
 The channel also enforces the horizon as a deadline. Every hit must be in its
 FIFO by its stamp plus ``HORIZON``, and a conversion that would end later is
 aborted. The merge can then release a head once ``now - HORIZON`` has passed

@@ -128,7 +128,8 @@ cycle of its ``adc_start``, or by the cycle whose tile time is
 ``stamp + HORIZON - 3``, whichever is earlier. An ``adc_done`` in that cycle still counts. The deadline is counted in
 cycles from the edge, so it stays exact across a sync. Both limits are
 checked from the ``adc_start`` cycle on, so ``CONV_TIMEOUT`` = 0 aborts at
-once. An ``adc_done`` in the channel's own ``adc_start`` cycle counts as
+once. A conversion uses the ``CONV_TIMEOUT`` value of the cycle before its
+``adc_start``, so a later write does not change a conversion already started. An ``adc_done`` in the channel's own ``adc_start`` cycle counts as
 late. On an abort the hit ends with the samples it already has, its
 entry is written at the next edge and the hold-off starts there. A hit with
 no sample makes no entry. Every abort is counted in the channel's
@@ -169,7 +170,12 @@ same cycle are taken in the order cross, self, periodic.
   ``INJ_CODE`` without using the ADC. Injection does not need the channel to
   be enabled or idle and does not start a hold-off. The entry waits until
   every sequence of the channel with an older or equal stamp has written its
-  entry, and it is written two cycles after the injection at the earliest. A
+  entry, and it is written two cycles after the injection at the earliest. It
+  is written in the first cycle from then on in which no hit entry is written
+  and no such sequence is running or starting. In the second cycle after the
+  injection the channel must also stay busy into the next cycle, because a
+  cross trigger with the injection's own stamp can still start a sequence in
+  the third. A
   full FIFO or an open run treats it like any other hit (it joins the run).
 
 Channel FIFO and drop runs

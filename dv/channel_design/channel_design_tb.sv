@@ -28,7 +28,6 @@ module nbk_channel_design_tb;
   logic [            7:0] holdoff;
   logic [            7:0] conv_timeout;
   logic [    NBK_H_W-1:0] horizon;
-  logic [ NBK_TIME_W-1:0] now;
   logic [ NBK_TIME_W-1:0] edge_time;
   logic [NBK_EPOCH_W-1:0] edge_epoch;
   logic                   cross_fire;
@@ -51,9 +50,7 @@ module nbk_channel_design_tb;
   wire                    late_done_event;
   wire                    run_saturated_event;
 
-  nbk_channel #(
-      .CHANNEL(5)
-  ) dut (
+  nbk_channel dut (
       .clk                (clk),
       .rst                (rst),
       .disc               (disc),
@@ -69,7 +66,6 @@ module nbk_channel_design_tb;
       .holdoff            (holdoff),
       .conv_timeout       (conv_timeout),
       .horizon            (horizon),
-      .now                (now),
       .edge_time          (edge_time),
       .edge_epoch         (edge_epoch),
       .cross_fire         (cross_fire),
@@ -125,6 +121,7 @@ module nbk_channel_design_tb;
   bit                 seq_busy = 0;
   longint             seq_start_cycle;
   longint             seq_deadline_cycle;
+  int                 seq_conv_limit;
   logic        [31:0] seq_stamp;
   logic        [ 1:0] seq_epoch;
   int                 seq_target;
@@ -141,6 +138,13 @@ module nbk_channel_design_tb;
   logic        [31:0] inject_stamp;
   logic        [ 1:0] inject_epoch_held;
   logic        [ 7:0] inject_code_held;
+
+  // Injection stamp and code as the channel array holds them: the bench
+  // fires with these, and the held inputs follow one cycle later
+  logic        [31:0] fire_time;
+  logic        [ 1:0] fire_epoch;
+  logic        [ 7:0] fire_code;
+  bit                 fire_hold = 0;
 
   // ADC: one answer per start, possibly never, cancelled by the next start
   longint             adc_answer_cycle = -1;
@@ -217,7 +221,7 @@ module nbk_channel_design_tb;
         seq_codes[8*seq_taken+:8] = adc_code;
         seq_taken++;
       end
-      abort = !sample && (cycle - seq_start_cycle >= longint'(conv_timeout) ||
+      abort = !sample && (cycle - seq_start_cycle >= longint'(seq_conv_limit) ||
                           cycle >= seq_deadline_cycle);
       if (abort && cycle >= seq_deadline_cycle) deadline_aborts++;
       if (sample && cycle == seq_deadline_cycle) deadline_samples++;
@@ -233,6 +237,7 @@ module nbk_channel_design_tb;
         if (abort) aborts++;
       end else if (sample) begin
         seq_start_cycle = cycle + 1;
+        seq_conv_limit  = int'(conv_timeout);
       end
     end else begin
       want_late = adc_done;
@@ -261,6 +266,7 @@ module nbk_channel_design_tb;
     if (start) begin
       seq_busy           = 1;
       seq_start_cycle    = cycle + 1;
+      seq_conv_limit     = int'(conv_timeout);
       seq_deadline_cycle = stamp_cycle + longint'(horizon) - 3;
       seq_stamp          = start_stamp;
       seq_epoch          = start_epoch;
@@ -269,8 +275,12 @@ module nbk_channel_design_tb;
       seq_codes          = '0;
     end
 
-    // Injection, after every sequence with an older or equal stamp
-    if (inject_pending && !item_valid && cycle >= inject_fire_cycle + 2 && !(was_busy && not_newer(
+    // Injection, after every sequence with an older or equal stamp. Two
+    // cycles after the injection it goes only if the channel stays busy into
+    // the next cycle, because a cross trigger with the injection's own stamp
+    // can still start a sequence then.
+    if (inject_pending && !item_valid && cycle >= inject_fire_cycle + 2 &&
+        (cycle >= inject_fire_cycle + 3 || seq_busy) && !(was_busy && not_newer(
             was_stamp, was_epoch, inject_stamp, inject_epoch_held
         )) && !(start && not_newer(
             start_stamp, start_epoch, inject_stamp, inject_epoch_held
@@ -280,12 +290,12 @@ module nbk_channel_design_tb;
       inject_pending = 0;
       injections++;
     end
-    if (inject_fire && inject_enable) begin
-      inject_pending    = 1;
+    if (inject_fire) begin
+      inject_pending    = inject_enable;
       inject_fire_cycle = cycle;
-      inject_stamp      = inject_time;
-      inject_epoch_held = inject_epoch;
-      inject_code_held  = inject_code;
+      inject_stamp      = fire_time;
+      inject_epoch_held = fire_epoch;
+      inject_code_held  = fire_code;
     end
 
     // FIFO write: an open run goes first once two entries are free
@@ -369,7 +379,6 @@ module nbk_channel_design_tb;
     tile_of.delete(cycle - HISTORY);
     epoch_of.delete(cycle - HISTORY);
     disc_edge_in.delete(cycle - HISTORY);
-    now        <= tile;
     edge_time  <= tile_of.exists(cycle - 2) ? tile_of[cycle-2] : '0;
     edge_epoch <= epoch_of.exists(cycle - 2) ? epoch_of[cycle-2] : '0;
 
@@ -396,11 +405,18 @@ module nbk_channel_design_tb;
       force_time  <= tile;
       force_epoch <= epoch;
     end
+    if (fire_hold) begin
+      inject_time  <= fire_time;
+      inject_epoch <= fire_epoch;
+      inject_code  <= fire_code;
+      fire_hold = 0;
+    end
     if ($urandom_range(499) == 0) begin
-      inject_fire  <= 1'b1;
-      inject_time  <= tile;
-      inject_epoch <= epoch;
-      inject_code  <= 8'($urandom());
+      inject_fire <= 1'b1;
+      fire_time  = tile;
+      fire_epoch = epoch;
+      fire_code  = 8'($urandom());
+      fire_hold  = 1;
     end
 
     head_ready <= ($urandom_range(99) >= stall_percent);
@@ -453,7 +469,6 @@ module nbk_channel_design_tb;
     epoch         = 2'd3;
     tile_of[0]    = tile;
     epoch_of[0]   = epoch;
-    now           = tile;
     edge_time     = tile;
     edge_epoch    = epoch;
     adc_done      = 1'b0;

@@ -47,9 +47,7 @@ module nbk_review_drop_tb;
   logic                late_done_event;
   logic                channel_saturated_event;
 
-  nbk_channel #(
-      .CHANNEL(5)
-  ) u_channel (
+  nbk_channel u_channel (
       .clk(clk),
       .rst(rst),
       .disc(disc),
@@ -65,7 +63,6 @@ module nbk_review_drop_tb;
       .holdoff(8'(NBK_RST_HOLDOFF)),
       .conv_timeout(8'(CONV_TIMEOUT)),
       .horizon(16'(HORIZON)),
-      .now(now),
       .edge_time(now - 32'd2),
       .edge_epoch(2'd0),
       .cross_fire(1'b0),

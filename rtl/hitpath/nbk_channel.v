@@ -1,10 +1,9 @@
-// Channel controller: turns a discriminator edge, a cross, periodic or
-// injection trigger into one FIFO entry holding up to four ADC codes. A hit
-// sequence runs its conversions back to back and ends early at the conversion
-// timeout or at the deadline, so every entry is in the FIFO within
-// HORIZON - 1 ticks of its stamp. Hits that find the FIFO full are folded into
-// a drop run, which is written once two entries are free and ordered by its
-// first stamp.
+// Channel controller. A discriminator edge, a cross or periodic trigger starts
+// a hit sequence of one to four conversions, and the hit is written to a
+// four-entry FIFO, while an injection writes an entry without the ADC. Time
+// limits are small down counters loaded at the start, so no stamp is ever
+// compared with the tile time. Hits that find the FIFO full are folded into a
+// drop run, which is written once two entries are free.
 module nbk_channel (
     clk,
     rst,
@@ -21,7 +20,6 @@ module nbk_channel (
     holdoff,
     conv_timeout,
     horizon,
-    now,
     edge_time,
     edge_epoch,
     cross_fire,
@@ -45,16 +43,8 @@ module nbk_channel (
     run_saturated_event
 );
 
-  // Channel number, read by the bound checker only
-  // verilator lint_off UNUSEDPARAM
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-parameter"
-  parameter integer CHANNEL = 0;
-`pragma diagnostic pop
-
   // Most shared constants go unused here
   `include "nbk_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst;
@@ -76,12 +66,13 @@ module nbk_channel (
   input wire [7:0] conv_timeout;
   input wire [NBK_H_W-1:0] horizon;
 
-  // Time
-  input wire [NBK_TIME_W-1:0] now;
+  // Tile time of two cycles back
   input wire [NBK_TIME_W-1:0] edge_time;
   input wire [NBK_EPOCH_W-1:0] edge_epoch;
 
-  // Other trigger sources
+  // Trigger sources. A cross trigger carries the tile time of three cycles
+  // back and a periodic firing that of its own cycle. The injection stamp and
+  // code are those of the last inject_fire, held from the cycle after it.
   input wire cross_fire;
   input wire [NBK_TIME_W-1:0] cross_time;
   input wire [NBK_EPOCH_W-1:0] cross_epoch;
@@ -107,42 +98,37 @@ module nbk_channel (
   output wire late_done_event;
   output wire run_saturated_event;
 
-  // Tile age of the stamp in the cycle a sequence is started
-  localparam integer SELF_AGE = NBK_SYNC_STAGES;
-  localparam integer CROSS_AGE = NBK_SYNC_STAGES + 1;
+  // The deadline cycle has tile time stamp + HORIZON - 3. The deadline
+  // counter holds HORIZON in the adc_start cycle and counts down, so the
+  // deadline is where it reaches these values, by source.
+  localparam integer LEAD_W = 3;
+  localparam [LEAD_W-1:0] FORCE_LEAD = 3'd4;
+  localparam [LEAD_W-1:0] SELF_LEAD = 3'd6;
+  localparam [LEAD_W-1:0] CROSS_LEAD = 3'd7;
 
-  // The deadline is the cycle whose tile time is stamp + HORIZON - 3, counted
-  // here from the adc_start cycle, one after the start decision.
-  localparam integer DEADLINE_BEFORE_HORIZON = 3;
-  localparam integer DEADLINE_OFFSET = DEADLINE_BEFORE_HORIZON + 1;
-  localparam [NBK_TIME_W:0] DEADLINE_MARGIN = {1'b0, DEADLINE_OFFSET[NBK_TIME_W-1:0]};
-
+  localparam integer STAMP_W = NBK_EPOCH_W + NBK_TIME_W;
+  localparam integer PAYLOAD_W = NBK_ENT_PAYLOAD_HI - NBK_ENT_PAYLOAD_LO + 1;
+  localparam integer CODE_SLOTS = NBK_MAX_SAMPLES - 1;
   localparam integer FIFO_COUNT_W = $clog2(NBK_CHANNEL_FIFO_DEPTH + 1);
   localparam integer RUN_WRITE_COUNT = NBK_CHANNEL_FIFO_DEPTH - 2;
   localparam [FIFO_COUNT_W-1:0] RUN_WRITE_LEVEL = RUN_WRITE_COUNT[FIFO_COUNT_W-1:0];
-  localparam integer PAYLOAD_W = NBK_ENT_PAYLOAD_HI - NBK_ENT_PAYLOAD_LO + 1;
   localparam [NBK_RUN_COUNT_W-1:0] RUN_COUNT_MAX = {NBK_RUN_COUNT_W{1'b1}};
   localparam [NBK_RUN_SPAN_W-1:0] RUN_SPAN_MAX = {NBK_RUN_SPAN_W{1'b1}};
-  localparam [1:0] INJECT_RIPE_AGE = 2'd1;
-  localparam integer DEADLINE_W = NBK_H_W;
-  localparam integer SAMPLE_COUNT_W = NBK_SAMPLE_W + 1;
 
-  // Wrap-aware stamp order with the epoch first: a is newer than b
-  function automatic newer_than;
-    input [NBK_TIME_W-1:0] stamp_a;
-    input [NBK_EPOCH_W-1:0] epoch_a;
-    input [NBK_TIME_W-1:0] stamp_b;
-    input [NBK_EPOCH_W-1:0] epoch_b;
-    reg [NBK_TIME_W-1:0] difference;
-    begin
-      difference = stamp_b - stamp_a;
-      if (epoch_a == epoch_b) begin
-        newer_than = difference[NBK_TIME_W-1];
-      end else begin
-        newer_than = (epoch_a == epoch_b + 1'b1);
-      end
-    end
-  endfunction
+  // A stored entry leaves out the count field, which only a run uses. A run
+  // keeps its count in payload bits above the span, which a run leaves zero.
+  localparam integer STORE_W = NBK_ENT_W - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_RUN = NBK_ENT_RUN - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_STAMP_LO = NBK_ENT_STAMP_LO - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_NSAMP_LO = NBK_ENT_NSAMP_LO - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_RUN_COUNT_LO = NBK_ENT_PAYLOAD_LO + NBK_RUN_SPAN_W;
+  localparam integer STORE_RUN_COUNT_HI = STORE_RUN_COUNT_LO + NBK_RUN_COUNT_W - 1;
+
+  // Injection phase, the cycles since inject_fire
+  localparam [1:0] INJECT_PHASE_1 = 2'd0;
+  localparam [1:0] INJECT_PHASE_2 = 2'd1;
+  localparam [1:0] INJECT_PHASE_3 = 2'd2;
+  localparam [1:0] INJECT_PHASE_LATER = 2'd3;
 
   // Discriminator edge
   wire disc_sync;
@@ -167,199 +153,193 @@ module nbk_channel (
   wire disc_rise = disc_sync && !disc_prev_reg;
   assign edge_seen = disc_rise && enable;
 
-  // Sequence state
-  reg                       busy_reg;
-  reg                       adc_start_reg;
-  reg  [               7:0] conv_count_reg;
-  reg  [    DEADLINE_W-1:0] deadline_reg;
-  reg  [               7:0] holdoff_reg;
-  reg  [    NBK_TIME_W-1:0] seq_stamp_reg;
-  reg  [   NBK_EPOCH_W-1:0] seq_epoch_reg;
-  reg  [  NBK_SAMPLE_W-1:0] seq_last_reg;
-  reg  [SAMPLE_COUNT_W-1:0] seq_taken_reg;
-  reg  [     PAYLOAD_W-1:0] seq_codes_reg;
+  // Sequence state. One counter times the conversion while busy and the
+  // hold-off after it.
+  reg busy_reg;
+  reg adc_start_reg;
+  reg [7:0] timer_reg;
+  reg [NBK_H_W-1:0] deadline_reg;
+  reg [LEAD_W-1:0] lead_reg;
+  reg [STAMP_W-1:0] seq_stamp_reg;
+  reg [NBK_SAMPLE_W-1:0] seq_last_reg;
+  reg [NBK_SAMPLE_W-1:0] seq_taken_reg;
+  reg [CODE_SLOTS*NBK_CODE_W-1:0] seq_codes_reg;
 
-  wire                      idle = !busy_reg && (holdoff_reg == 8'd0);
+  wire timer_zero = (timer_reg == 8'd0);
+  wire deadline_due = (deadline_reg[NBK_H_W-1:LEAD_W] == {(NBK_H_W - LEAD_W) {1'b0}}) &&
+      (deadline_reg[LEAD_W-1:0] <= lead_reg);
+  wire idle = !busy_reg && timer_zero;
 
-  // Start decision, oldest stamp first when sources coincide
-  wire                      cross_start = idle && enable && src_cross && cross_fire;
-  wire                      self_start = idle && enable && src_self && disc_rise;
-  wire                      force_start = idle && enable && src_periodic && force_fire;
-  wire                      start = cross_start || self_start || force_start;
+  // Start decision, cross first, then self, then periodic
+  wire cross_start = idle && enable && src_cross && cross_fire;
+  wire self_start = idle && enable && src_self && disc_rise;
+  wire force_start = idle && enable && src_periodic && force_fire;
+  wire start = cross_start || self_start || force_start;
 
-  reg  [    NBK_TIME_W-1:0] start_stamp;
-  reg  [   NBK_EPOCH_W-1:0] start_epoch;
-  reg  [    NBK_TIME_W-1:0] start_age;
-  wire [    NBK_TIME_W-1:0] force_age = now - force_time;
+  reg [STAMP_W-1:0] start_stamp;
+  reg [LEAD_W-1:0] start_lead;
 
   always @* begin
     if (cross_start) begin
-      start_stamp = cross_time;
-      start_epoch = cross_epoch;
-      start_age   = CROSS_AGE;
+      start_stamp = {cross_epoch, cross_time};
+      start_lead  = CROSS_LEAD;
     end else if (self_start) begin
-      start_stamp = edge_time;
-      start_epoch = edge_epoch;
-      start_age   = SELF_AGE;
+      start_stamp = {edge_epoch, edge_time};
+      start_lead  = SELF_LEAD;
     end else begin
-      start_stamp = force_time;
-      start_epoch = force_epoch;
-      start_age   = force_age;
+      start_stamp = {force_epoch, force_time};
+      start_lead  = FORCE_LEAD;
     end
   end
-
-  // Cycles from adc_start to the deadline cycle, 0 when it has already passed
-  wire [NBK_TIME_W:0] deadline_span = {{(NBK_TIME_W + 1 - NBK_H_W) {1'b0}}, horizon} -
-      {1'b0, start_age} - DEADLINE_MARGIN;
-  wire [DEADLINE_W-1:0] start_deadline = deadline_span[NBK_TIME_W] ? {DEADLINE_W{1'b0}} :
-      deadline_span[DEADLINE_W-1:0];
 
   // Conversion outcome this cycle
   wire converting = busy_reg && !adc_start_reg;
   wire sample_done = converting && adc_done;
   wire late_done = adc_done && !sample_done;
-  wire abort = busy_reg && !sample_done &&
-      ((conv_count_reg >= conv_timeout) || (deadline_reg == {DEADLINE_W{1'b0}}));
-  wire last_sample = sample_done && (seq_taken_reg[NBK_SAMPLE_W-1:0] == seq_last_reg);
+  wire abort = busy_reg && !sample_done && (timer_zero || deadline_due);
+  wire last_sample = sample_done && (seq_taken_reg == seq_last_reg);
   wire seq_end = last_sample || abort;
-
-  wire [SAMPLE_COUNT_W-1:0] taken_now = seq_taken_reg + {{(SAMPLE_COUNT_W - 1) {1'b0}}, sample_done};
-  reg [PAYLOAD_W-1:0] codes_now;
-
-  always @* begin
-    codes_now = seq_codes_reg;
-    if (sample_done) begin
-      case (seq_taken_reg[1:0])
-        2'd0:    codes_now[0*NBK_CODE_W+:NBK_CODE_W] = adc_code;
-        2'd1:    codes_now[1*NBK_CODE_W+:NBK_CODE_W] = adc_code;
-        2'd2:    codes_now[2*NBK_CODE_W+:NBK_CODE_W] = adc_code;
-        default: codes_now[3*NBK_CODE_W+:NBK_CODE_W] = adc_code;
-      endcase
-    end
-  end
+  wire hit_complete = seq_end && (sample_done || (seq_taken_reg != {NBK_SAMPLE_W{1'b0}}));
 
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg       <= 1'b0;
-      adc_start_reg  <= 1'b0;
-      conv_count_reg <= 8'd0;
-      deadline_reg   <= {DEADLINE_W{1'b0}};
-      holdoff_reg    <= 8'd0;
-      seq_stamp_reg  <= {NBK_TIME_W{1'b0}};
-      seq_epoch_reg  <= {NBK_EPOCH_W{1'b0}};
-      seq_last_reg   <= {NBK_SAMPLE_W{1'b0}};
-      seq_taken_reg  <= {SAMPLE_COUNT_W{1'b0}};
-      seq_codes_reg  <= {PAYLOAD_W{1'b0}};
+      busy_reg      <= 1'b0;
+      adc_start_reg <= 1'b0;
+      timer_reg     <= 8'd0;
     end else begin
       adc_start_reg <= 1'b0;
 
-      if (holdoff_reg != 8'd0) begin
-        holdoff_reg <= holdoff_reg - 8'd1;
-      end
-
       if (start) begin
-        busy_reg       <= 1'b1;
-        adc_start_reg  <= 1'b1;
-        conv_count_reg <= 8'd0;
-        deadline_reg   <= start_deadline;
-        seq_stamp_reg  <= start_stamp;
-        seq_epoch_reg  <= start_epoch;
-        seq_last_reg   <= samples;
-        seq_taken_reg  <= {SAMPLE_COUNT_W{1'b0}};
-        seq_codes_reg  <= {PAYLOAD_W{1'b0}};
-      end else if (busy_reg) begin
-        if (deadline_reg != {DEADLINE_W{1'b0}}) begin
-          deadline_reg <= deadline_reg - 1'b1;
-        end
-        if (conv_count_reg != 8'hFF) begin
-          conv_count_reg <= conv_count_reg + 8'd1;
-        end
-        seq_taken_reg <= taken_now;
-        seq_codes_reg <= codes_now;
+        busy_reg      <= 1'b1;
+        adc_start_reg <= 1'b1;
+        timer_reg     <= conv_timeout;
+      end else if (seq_end) begin
+        busy_reg  <= 1'b0;
+        timer_reg <= holdoff;
+      end else if (sample_done) begin
+        adc_start_reg <= 1'b1;
+        timer_reg     <= conv_timeout;
+      end else if (!timer_zero) begin
+        timer_reg <= timer_reg - 8'd1;
+      end
+    end
+  end
 
-        if (seq_end) begin
-          busy_reg    <= 1'b0;
-          holdoff_reg <= holdoff;
-        end else if (sample_done) begin
-          adc_start_reg  <= 1'b1;
-          conv_count_reg <= 8'd0;
-        end
+  // Sequence data
+  always @(posedge clk) begin
+    if (start) begin
+      deadline_reg  <= horizon;
+      lead_reg      <= start_lead;
+      seq_stamp_reg <= start_stamp;
+      seq_last_reg  <= samples;
+      seq_taken_reg <= {NBK_SAMPLE_W{1'b0}};
+      seq_codes_reg <= {(CODE_SLOTS * NBK_CODE_W) {1'b0}};
+    end else if (busy_reg) begin
+      if (!deadline_due) begin
+        deadline_reg <= deadline_reg - 1'b1;
+      end
+      if (sample_done) begin
+        seq_taken_reg <= seq_taken_reg + 1'b1;
+        case (seq_taken_reg)
+          2'd0:    seq_codes_reg[0*NBK_CODE_W+:NBK_CODE_W] <= adc_code;
+          2'd1:    seq_codes_reg[1*NBK_CODE_W+:NBK_CODE_W] <= adc_code;
+          2'd2:    seq_codes_reg[2*NBK_CODE_W+:NBK_CODE_W] <= adc_code;
+          default: ;
+        endcase
       end
     end
   end
 
   assign adc_start = adc_start_reg;
 
-  wire hit_complete = seq_end && (taken_now != {SAMPLE_COUNT_W{1'b0}});
+  // Codes of a completed hit, the last one straight from the ADC
+  reg     [PAYLOAD_W-1:0] hit_codes;
+  integer                 slot;
 
-  // Injection waits until every sequence with an older or equal stamp has
-  // written its entry. Such a sequence has started by the second cycle after
-  // inject_fire (cross trigger of the cycle before), and a sequence with a
-  // newer stamp cannot complete before that cycle's write.
-  reg inject_pending_reg;
-  reg [1:0] inject_age_reg;
-  reg [NBK_TIME_W-1:0] inject_stamp_reg;
-  reg [NBK_EPOCH_W-1:0] inject_epoch_reg;
-  reg [NBK_CODE_W-1:0] inject_code_reg;
+  always @* begin
+    hit_codes = {{NBK_CODE_W{1'b0}}, seq_codes_reg};
+    for (slot = 0; slot < NBK_MAX_SAMPLES; slot = slot + 1) begin
+      if (sample_done && (seq_taken_reg == slot[NBK_SAMPLE_W-1:0])) begin
+        hit_codes[slot*NBK_CODE_W+:NBK_CODE_W] = adc_code;
+      end
+    end
+  end
 
-  wire busy_older = busy_reg && !newer_than(
-      seq_stamp_reg, seq_epoch_reg, inject_stamp_reg, inject_epoch_reg
-  );
-  wire start_older = start && !newer_than(
-      start_stamp, start_epoch, inject_stamp_reg, inject_epoch_reg
-  );
-  wire inject_go = inject_pending_reg && (inject_age_reg >= INJECT_RIPE_AGE) &&
-      !busy_older && !start_older && !hit_complete;
+  wire [NBK_SAMPLE_W-1:0] hit_samples = sample_done ? seq_taken_reg : seq_taken_reg - 1'b1;
+
+  // Injection. The entry must follow every sequence with an older or equal
+  // stamp, and we tell those apart by when they start rather than by
+  // comparing stamps. Counted from the inject_fire cycle, any start up to
+  // that cycle is older, a cross or self start in the next two cycles is
+  // too, and so is a cross start in the third. The entry goes from the third
+  // cycle on, or in the second if the channel stays busy into the third, so
+  // that no cross start with the injection's stamp can follow it.
+  reg                     inject_pending_reg;
+  reg  [             1:0] inject_phase_reg;
+  reg                     seq_older_reg;
+
+  wire                    inject_take = inject_fire && inject_enable;
+
+  // Whether a sequence starting this cycle is older than the pending
+  // injection
+  reg                     start_before_inject;
+
+  always @* begin
+    case (inject_phase_reg)
+      INJECT_PHASE_1, INJECT_PHASE_2: start_before_inject = cross_start || self_start;
+      INJECT_PHASE_3:                 start_before_inject = cross_start;
+      default:                        start_before_inject = 1'b0;
+    endcase
+  end
+
+  wire start_older = start && inject_pending_reg && start_before_inject;
+  wire busy_older = busy_reg && seq_older_reg;
+  wire inject_ripe = (inject_phase_reg == INJECT_PHASE_3) ||
+      (inject_phase_reg == INJECT_PHASE_LATER) ||
+      ((inject_phase_reg == INJECT_PHASE_2) && ((busy_reg && !seq_end) || start));
+  wire inject_go = inject_pending_reg && inject_ripe && !busy_older && !start_older &&
+      !hit_complete;
 
   always @(posedge clk) begin
     if (rst) begin
       inject_pending_reg <= 1'b0;
-      inject_age_reg     <= 2'd0;
-      inject_stamp_reg   <= {NBK_TIME_W{1'b0}};
-      inject_epoch_reg   <= {NBK_EPOCH_W{1'b0}};
-      inject_code_reg    <= {NBK_CODE_W{1'b0}};
+      inject_phase_reg   <= INJECT_PHASE_1;
+      seq_older_reg      <= 1'b0;
     end else begin
-      if (inject_fire && inject_enable) begin
-        inject_pending_reg <= 1'b1;
-        inject_age_reg     <= 2'd0;
-        inject_stamp_reg   <= inject_time;
-        inject_epoch_reg   <= inject_epoch;
-        inject_code_reg    <= inject_code;
+      if (inject_fire) begin
+        inject_pending_reg <= inject_enable;
+        inject_phase_reg   <= INJECT_PHASE_1;
       end else if (inject_go) begin
         inject_pending_reg <= 1'b0;
-      end else if (inject_pending_reg && (inject_age_reg != 2'd3)) begin
-        inject_age_reg <= inject_age_reg + 2'd1;
+      end else if (inject_pending_reg && (inject_phase_reg != INJECT_PHASE_LATER)) begin
+        inject_phase_reg <= inject_phase_reg + 1'b1;
+      end
+
+      // A sequence running or starting at a new injection is older than it
+      if (inject_take) begin
+        seq_older_reg <= 1'b1;
+      end else if (start) begin
+        seq_older_reg <= start_before_inject;
       end
     end
   end
 
   // Completed item: a hit or an injection, never both in one cycle
-  wire                   item_valid = hit_complete || inject_go;
-  wire [ NBK_TIME_W-1:0] item_stamp = hit_complete ? seq_stamp_reg : inject_stamp_reg;
-  wire [NBK_EPOCH_W-1:0] item_epoch = hit_complete ? seq_epoch_reg : inject_epoch_reg;
-
-  reg  [  NBK_ENT_W-1:0] item_entry;
-
-  always @* begin
-    item_entry                                    = {NBK_ENT_W{1'b0}};
-    item_entry[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO] = item_epoch;
-    item_entry[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] = item_stamp;
-    if (hit_complete) begin
-      item_entry[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO]     = taken_now[1:0] - 2'd1;
-      item_entry[NBK_ENT_PAYLOAD_HI:NBK_ENT_PAYLOAD_LO] = codes_now;
-    end else begin
-      item_entry[NBK_ENT_PAYLOAD_LO+:NBK_CODE_W] = inject_code_reg;
-    end
-  end
+  wire item_valid = hit_complete || inject_go;
+  wire [STAMP_W-1:0] item_stamp = hit_complete ? seq_stamp_reg : {inject_epoch, inject_time};
+  wire [PAYLOAD_W-1:0] item_payload = hit_complete ? hit_codes :
+      {{(PAYLOAD_W - NBK_CODE_W) {1'b0}}, inject_code};
+  wire [NBK_SAMPLE_W-1:0] item_samples = hit_complete ? hit_samples : {NBK_SAMPLE_W{1'b0}};
 
   // FIFO
-  wire                    fifo_ready;
+  wire fifo_ready;
   wire [FIFO_COUNT_W-1:0] fifo_count;
-  reg                     fifo_push;
-  reg  [   NBK_ENT_W-1:0] fifo_entry;
+  wire fifo_push;
+  reg [STORE_W-1:0] fifo_entry;
+  wire [STORE_W-1:0] head_entry;
 
   nbk_fifo #(
-      .WIDTH(NBK_ENT_W),
+      .WIDTH(STORE_W),
       .DEPTH(NBK_CHANNEL_FIFO_DEPTH)
   ) entry_fifo (
       .clk    (clk),
@@ -370,14 +350,28 @@ module nbk_channel (
       .s_data (fifo_entry),
       .m_valid(m_head_valid),
       .m_ready(m_head_ready),
-      .m_data (m_head_data),
+      .m_data (head_entry),
       .count  (fifo_count)
   );
 
+  // Head in the entry layout
+  wire                 head_run = head_entry[STORE_RUN];
+  reg  [NBK_ENT_W-1:0] head_data;
+
+  always @* begin
+    head_data = {head_entry, {NBK_ENT_PAYLOAD_LO{1'b0}}};
+    if (head_run) begin
+      head_data[STORE_RUN_COUNT_HI:STORE_RUN_COUNT_LO] = {NBK_RUN_COUNT_W{1'b0}};
+      head_data[NBK_ENT_COUNT_HI:NBK_ENT_COUNT_LO] =
+          head_entry[STORE_RUN_COUNT_HI-NBK_ENT_PAYLOAD_LO:STORE_RUN_COUNT_LO-NBK_ENT_PAYLOAD_LO];
+    end
+  end
+
+  assign m_head_data = head_data;
+
   // Drop run
   reg run_open_reg;
-  reg [NBK_TIME_W-1:0] run_stamp_reg;
-  reg [NBK_EPOCH_W-1:0] run_epoch_reg;
+  reg [STAMP_W-1:0] run_stamp_reg;
   reg [NBK_RUN_COUNT_W-1:0] run_count_reg;
   reg [NBK_RUN_SPAN_W-1:0] run_span_reg;
 
@@ -385,9 +379,16 @@ module nbk_channel (
   wire item_drop = item_valid && (run_open_reg || !fifo_ready);
   wire run_join = item_valid && run_open_reg;
 
-  wire [NBK_TIME_W-1:0] join_offset = item_stamp - run_stamp_reg;
-  wire span_clip = (item_epoch != run_epoch_reg) ||
-      (join_offset[NBK_TIME_W-1:NBK_RUN_SPAN_W] != {(NBK_TIME_W - NBK_RUN_SPAN_W) {1'b0}});
+  // Span from the low stamp bits. Items join in stamp order, so the span is
+  // short exactly when the high bits differ by the borrow out of the low ones.
+  wire [NBK_RUN_SPAN_W:0] join_offset = {1'b0, item_stamp[NBK_RUN_SPAN_W-1:0]} -
+      {1'b0, run_stamp_reg[NBK_RUN_SPAN_W-1:0]};
+  wire join_borrow = join_offset[NBK_RUN_SPAN_W];
+  wire [NBK_TIME_W-1:NBK_RUN_SPAN_W] run_high_at_item =
+      run_stamp_reg[NBK_TIME_W-1:NBK_RUN_SPAN_W] +
+      {{(NBK_TIME_W - NBK_RUN_SPAN_W - 1) {1'b0}}, join_borrow};
+  wire span_clip = (item_stamp[STAMP_W-1:NBK_TIME_W] != run_stamp_reg[STAMP_W-1:NBK_TIME_W]) ||
+      (item_stamp[NBK_TIME_W-1:NBK_RUN_SPAN_W] != run_high_at_item);
   wire count_clip = (run_count_reg == RUN_COUNT_MAX);
 
   reg [NBK_RUN_COUNT_W-1:0] run_count_now;
@@ -404,47 +405,41 @@ module nbk_channel (
     end
   end
 
-  reg [NBK_ENT_W-1:0] run_entry;
-
-  always @* begin
-    run_entry                                     = {NBK_ENT_W{1'b0}};
-    run_entry[NBK_ENT_RUN]                        = 1'b1;
-    run_entry[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO]  = run_epoch_reg;
-    run_entry[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO]  = run_stamp_reg;
-    run_entry[NBK_ENT_PAYLOAD_LO+:NBK_RUN_SPAN_W] = run_span_now;
-    run_entry[NBK_ENT_COUNT_HI:NBK_ENT_COUNT_LO]  = run_count_now;
-  end
-
-  // FIFO write: the run (with a hit joining it this cycle), else the item
-  always @* begin
-    fifo_push  = 1'b0;
-    fifo_entry = item_entry;
-    if (run_write) begin
-      fifo_push  = 1'b1;
-      fifo_entry = run_entry;
-    end else if (item_valid && !item_drop) begin
-      fifo_push = 1'b1;
+  always @(posedge clk) begin
+    if (rst) begin
+      run_open_reg <= 1'b0;
+    end else if (run_write) begin
+      run_open_reg <= 1'b0;
+    end else if (item_drop) begin
+      run_open_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      run_open_reg  <= 1'b0;
-      run_stamp_reg <= {NBK_TIME_W{1'b0}};
-      run_epoch_reg <= {NBK_EPOCH_W{1'b0}};
-      run_count_reg <= {NBK_RUN_COUNT_W{1'b0}};
-      run_span_reg  <= {NBK_RUN_SPAN_W{1'b0}};
-    end else if (run_write) begin
-      run_open_reg <= 1'b0;
-    end else if (run_join) begin
+    if (run_join) begin
       run_count_reg <= run_count_now;
       run_span_reg  <= run_span_now;
     end else if (item_drop) begin
-      run_open_reg  <= 1'b1;
       run_stamp_reg <= item_stamp;
-      run_epoch_reg <= item_epoch;
       run_count_reg <= {{(NBK_RUN_COUNT_W - 1) {1'b0}}, 1'b1};
       run_span_reg  <= {NBK_RUN_SPAN_W{1'b0}};
+    end
+  end
+
+  // FIFO write: the run (with an item joining it this cycle), else the item
+  assign fifo_push = run_write || (item_valid && !item_drop);
+
+  always @* begin
+    fifo_entry = {STORE_W{1'b0}};
+    if (run_write) begin
+      fifo_entry[STORE_RUN]                       = 1'b1;
+      fifo_entry[STORE_STAMP_LO+:STAMP_W]         = run_stamp_reg;
+      fifo_entry[0+:NBK_RUN_SPAN_W]               = run_span_now;
+      fifo_entry[NBK_RUN_SPAN_W+:NBK_RUN_COUNT_W] = run_count_now;
+    end else begin
+      fifo_entry[STORE_STAMP_LO+:STAMP_W]      = item_stamp;
+      fifo_entry[STORE_NSAMP_LO+:NBK_SAMPLE_W] = item_samples;
+      fifo_entry[0+:PAYLOAD_W]                 = item_payload;
     end
   end
 

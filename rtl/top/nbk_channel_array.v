@@ -1,8 +1,8 @@
-// The channel controllers and the cross trigger between them. A channel's
-// cross trigger is the registered OR of the edges seen by every other
-// enabled channel in the cycle before, with that cycle's edge time. The
-// channel's own edge is left out so that a channel without the self source
-// does not record its own edge as a cross hit.
+// The channel controllers, the cross trigger between them and the held
+// injection stamp they share. A channel's cross trigger is the registered OR
+// of the edges seen by the enabled channels in the cycle before, with that
+// cycle's edge time. While the self source is on, a channel's own edge is
+// left out, because the channel started from that edge itself.
 module nbk_channel_array #(
     parameter integer NUM_CHANNELS = 64
 ) (
@@ -23,7 +23,6 @@ module nbk_channel_array #(
     holdoff,
     conv_timeout,
     horizon,
-    now,
     edge_time,
     edge_epoch,
     force_fire,
@@ -67,7 +66,6 @@ module nbk_channel_array #(
   input wire [NBK_H_W-1:0] horizon;
 
   // Time
-  input wire [NBK_TIME_W-1:0] now;
   input wire [NBK_TIME_W-1:0] edge_time;
   input wire [NBK_EPOCH_W-1:0] edge_epoch;
   input wire force_fire;
@@ -114,9 +112,28 @@ module nbk_channel_array #(
       cross_time_reg  <= {NBK_TIME_W{1'b0}};
       cross_epoch_reg <= {NBK_EPOCH_W{1'b0}};
     end else begin
-      cross_fire_reg  <= {NUM_CHANNELS{edge_two}} | ({NUM_CHANNELS{edge_any}} & ~edge_seen);
-      cross_time_reg  <= edge_time;
+      cross_fire_reg  <= {NUM_CHANNELS{edge_two || (edge_any && !src_self)}} |
+          ({NUM_CHANNELS{edge_any}} & ~edge_seen);
+      cross_time_reg <= edge_time;
       cross_epoch_reg <= edge_epoch;
+    end
+  end
+
+  // Injection stamp and code, held for the channels from the cycle after
+  // inject_fire until the next one
+  reg [ NBK_TIME_W-1:0] inject_time_reg;
+  reg [NBK_EPOCH_W-1:0] inject_epoch_reg;
+  reg [ NBK_CODE_W-1:0] inject_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_time_reg  <= {NBK_TIME_W{1'b0}};
+      inject_epoch_reg <= {NBK_EPOCH_W{1'b0}};
+      inject_code_reg  <= {NBK_CODE_W{1'b0}};
+    end else if (inject_fire) begin
+      inject_time_reg  <= inject_time;
+      inject_epoch_reg <= inject_epoch;
+      inject_code_reg  <= inj_code;
     end
   end
 
@@ -124,9 +141,7 @@ module nbk_channel_array #(
   genvar channel;
   generate
     for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_channel
-      nbk_channel #(
-          .CHANNEL(channel)
-      ) u_channel (
+      nbk_channel u_channel (
           .clk                (clk),
           .rst                (rst),
           .disc               (disc[channel]),
@@ -142,7 +157,6 @@ module nbk_channel_array #(
           .holdoff            (holdoff),
           .conv_timeout       (conv_timeout),
           .horizon            (horizon),
-          .now                (now),
           .edge_time          (edge_time),
           .edge_epoch         (edge_epoch),
           .cross_fire         (cross_fire_reg[channel]),
@@ -152,9 +166,9 @@ module nbk_channel_array #(
           .force_time         (force_time),
           .force_epoch        (force_epoch),
           .inject_fire        (inject_fire),
-          .inject_time        (inject_time),
-          .inject_epoch       (inject_epoch),
-          .inject_code        (inj_code),
+          .inject_time        (inject_time_reg),
+          .inject_epoch       (inject_epoch_reg),
+          .inject_code        (inject_code_reg),
           .edge_seen          (edge_seen[channel]),
           .m_head_valid       (m_head_valid[channel]),
           .m_head_ready       (m_head_ready[channel]),

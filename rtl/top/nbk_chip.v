@@ -646,7 +646,6 @@ module nbk_chip #(
       .holdoff            (cfg_holdoff),
       .conv_timeout       (cfg_conv_timeout),
       .horizon            (cfg_horizon),
-      .now                (now),
       .edge_time          (edge_time),
       .edge_epoch         (edge_epoch),
       .force_fire         (force_fire),

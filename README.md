@@ -150,6 +150,13 @@ test or a weakness, with its reason.
   not by the link testbench.
 - The channel controller's only unit test was written with its RTL, so it is
   not an independent check.
+- An injection that fires while a channel still holds an earlier one
+  replaces it, so the earlier injection writes no entry in that channel. This
+  takes two crossings of `INJ_TIME` within the wait, which only a sync that
+  jumps back over `INJ_TIME` can cause.
+- The channel array's bound checker (cross trigger and held injection) is
+  compiled by no testbench, because the tile benches run without the unit
+  checkers, so it has only been linted.
 - The matcher's queue for late, busy and missed summaries holds 16. Beyond
   that those summaries are lost while the counters stay exact.
 - While a chip is held, any command other than the releasing write stalls its
