@@ -112,6 +112,23 @@ whose window could hold it has arrived. All eight trigger slots are compared
 in parallel. A trigger retires, and its summary leaves, once the decided time
 has passed ``T + POST``.
 
+Late, busy and missed summaries need no table slot, so we keep them as a
+two-bit flag per trigger ID, 256 flops in all. A new trigger writes every
+flag from the ID after the last one taken up to its own in a single cycle,
+which covers a jump of 63 IDs at once. A find-first over the 128 flags in
+ring order from the ID after the last written one offers the oldest waiting
+summary every cycle, so a burst of 62 missed IDs leaves in 62 cycles once
+the output is free. A queue would have needed room for every summary that a
+long XOFF can build up, while the flags are bounded by the ID space itself.
+The only loss is an ID that comes round while its old flag still waits, and
+then the controller could not have told the two summaries apart anyway.
+
+For example, with the output held, triggers 100 to 107 are accepted and fill
+the table, 108 finds its slot busy, 109 is late and 44 (a jump of 63) is busy
+again. The flags then hold 108 busy, 109 late, 110 to 127 and 0 to 43 missed
+and 44 busy, and on release they leave in exactly that order, interleaved
+with the summaries of 100 to 107 as those retire.
+
 Timing
 ------
 

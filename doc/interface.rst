@@ -767,12 +767,27 @@ matcher in order.
 
 If the output is held (XOFF), the matcher stops reading, retirement stops
 and later triggers may find their slot busy. This is the intended overload
-behaviour. Up to 16 late, busy or missed summaries wait for the output.
-Beyond that they are lost, while the counters stay exact.
+behaviour. Late, busy and missed summaries wait as one flag per trigger ID
+(none, late, busy or missed), so a held output loses none of them before
+their IDs come round again. Every new trigger writes the flags of the IDs
+from the one after the last ID taken up to its own. The IDs in between
+become missed, and its own ID becomes late, busy or, if the trigger is
+accepted, none. Waiting summaries are passed to the matcher's output queue
+(four packets) at most one per cycle, in ring order of ID starting after the
+last ID taken, which is the order in which they arose.
 
-In streaming mode a new trigger only updates the last ID taken. It gets no
-table entry and no summary, and triggers already in the table still retire.
-The matcher neither decides nor retires in the 8 cycles after a sync load.
+A flag that still waits when its ID comes round again (128 IDs later) is
+overwritten by that write, so the newer summary takes its place and an
+accepted trigger clears it. The older summary is lost, because the
+controller could not tell the two apart, and the counters count both. For
+example, if ID 5 waits as busy and the IDs advance by 128 to a new trigger 5
+that is accepted, the busy summary is never sent.
+
+In streaming mode a new trigger gets no table entry and no summary. It
+updates the last ID taken and writes none into the flags of its IDs, so only
+a summary whose ID has come round is cleared. Triggers already in the table
+still retire and waiting summaries still leave. The matcher neither decides
+nor retires in the 8 cycles after a sync load.
 
 Epochs and sync
 ~~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Directed test of nbk_matcher against a small model of the window rules
+// Directed tests of nbk_matcher against small models of the window and summary flag rules
 module nbk_matcher_design_tb;
 
   `include "nbk_tb.svh"
@@ -17,26 +17,26 @@ module nbk_matcher_design_tb;
 
   nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) u_watchdog (.clk(clk));
 
-  logic [1:0]           readout = NBK_READOUT_TRIGGERED;
-  logic [31:0]          now = '0;
-  logic                 s_trig_valid = 1'b0;
-  logic [6:0]           s_trig_id = '0;
-  logic [31:0]          s_trig_time = '0;
-  logic [15:0]          s_trig_age = '0;
-  logic                 s_rec_valid;
-  logic                 s_rec_ready;
-  logic [63:0]          s_rec_data;
-  logic                 oldest_valid;
-  logic [31:0]          oldest_stamp;
-  logic                 m_evt_valid;
-  logic                 m_evt_ready = 1'b1;
-  logic [1:0]           m_evt_kind;
-  logic [43:0]          m_evt_body;
-  logic                 trig_accepted_event;
-  logic                 trig_late_event;
-  logic                 trig_busy_event;
-  logic                 trig_missed_event;
-  logic                 stale_event;
+  logic [ 1:0] readout = NBK_READOUT_TRIGGERED;
+  logic [31:0] now = '0;
+  logic        s_trig_valid = 1'b0;
+  logic [ 6:0] s_trig_id = '0;
+  logic [31:0] s_trig_time = '0;
+  logic [15:0] s_trig_age = '0;
+  logic        s_rec_valid;
+  logic        s_rec_ready;
+  logic [63:0] s_rec_data;
+  logic        oldest_valid;
+  logic [31:0] oldest_stamp;
+  logic        m_evt_valid;
+  logic        m_evt_ready = 1'b1;
+  logic [ 1:0] m_evt_kind;
+  logic [43:0] m_evt_body;
+  logic        trig_accepted_event;
+  logic        trig_late_event;
+  logic        trig_busy_event;
+  logic        trig_missed_event;
+  logic        stale_event;
 
   nbk_matcher u_dut (
       .clk                (clk),
@@ -88,8 +88,8 @@ module nbk_matcher_design_tb;
     logic [15:0] age;
   } trigger_t;
 
-  record_t  records[$];
-  trigger_t triggers[$];
+  record_t     records        [$];
+  trigger_t    triggers       [$];
   int unsigned read_index = 0;
   int unsigned fire_index = 0;
 
@@ -98,8 +98,8 @@ module nbk_matcher_design_tb;
     return wait_left == 0 || wait_left[31];
   endfunction
 
-  assign s_rec_valid = (read_index < records.size()) && released(read_index);
-  assign s_rec_data = s_rec_valid ? records[read_index].data : '0;
+  assign s_rec_valid  = (read_index < records.size()) && released(read_index);
+  assign s_rec_data   = s_rec_valid ? records[read_index].data : '0;
   assign oldest_valid = s_rec_valid;
   assign oldest_stamp = s_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
 
@@ -114,10 +114,10 @@ module nbk_matcher_design_tb;
     if (!rst && fire_index < triggers.size() &&
         now + 1 == triggers[fire_index].time_value + 32'(triggers[fire_index].age)) begin
       s_trig_valid <= 1'b1;
-      s_trig_id <= triggers[fire_index].id;
-      s_trig_time <= triggers[fire_index].time_value;
-      s_trig_age <= triggers[fire_index].age;
-      fire_index <= fire_index + 1;
+      s_trig_id    <= triggers[fire_index].id;
+      s_trig_time  <= triggers[fire_index].time_value;
+      s_trig_age   <= triggers[fire_index].age;
+      fire_index   <= fire_index + 1;
     end
   end
 
@@ -130,18 +130,18 @@ module nbk_matcher_design_tb;
 
   function automatic logic [63:0] make_hit(int channel, logic [31:0] stamp);
     logic [63:0] record = '0;
-    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_HIT;
-    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = stamp;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
+    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = stamp;
     record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = channel[5:0];
-    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO] = 8'(channel * 7 + 3);
+    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO]       = 8'(channel * 7 + 3);
     return record;
   endfunction
 
   function automatic logic [63:0] make_run(logic [31:0] first, int span, int count, bit buffer);
     logic [63:0] record = '0;
-    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_RUN;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
     record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = first;
-    record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO] = NBK_RUN_SPAN_W'(span);
+    record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = NBK_RUN_SPAN_W'(span);
     record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = 10'(count);
     if (buffer) record[NBK_REC_BUFFER_RUN] = 1'b1;
     return record;
@@ -149,23 +149,23 @@ module nbk_matcher_design_tb;
 
   function automatic logic [63:0] make_time_marker(logic [31:0] stamp);
     logic [63:0] record = '0;
-    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_TIME_MARKER;
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_TIME_MARKER;
     record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = stamp;
     return record;
   endfunction
 
   task automatic add_record(logic [63:0] data);
     record_t entry;
-    entry.data = data;
+    entry.data         = data;
     entry.release_time = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] + 32'(HORIZON + 1);
     records.push_back(entry);
   endtask
 
   task automatic add_trigger(int id, logic [31:0] time_value, int age);
     trigger_t entry;
-    entry.id = 7'(id);
+    entry.id         = 7'(id);
     entry.time_value = time_value;
-    entry.age = 16'(age);
+    entry.age        = 16'(age);
     triggers.push_back(entry);
   endtask
 
@@ -185,18 +185,18 @@ module nbk_matcher_design_tb;
     int unsigned drops;
   } outcome_t;
 
-  outcome_t    outcomes[$];
-  logic [45:0] expected_records[$];
+  outcome_t        outcomes        [$];
+  logic     [45:0] expected_records[$];
 
   // Which triggers are taken: a slot is busy while its trigger has not
   // retired; with the output held nothing retires
   task automatic model_triggers(bit held);
     int last_id = -1;
-    int slot_owner[8] = '{default: -1};
+    int slot_owner   [8] = '{default: -1};
     outcomes.delete();
     foreach (triggers[index]) begin
-      trigger_t trigger = triggers[index];
-      logic [31:0] fire = trigger.time_value + 32'(trigger.age);
+      trigger_t        trigger = triggers[index];
+      logic     [31:0] fire = trigger.time_value + 32'(trigger.age);
       if (last_id >= 0) begin
         for (int missed = last_id + 1; missed < int'(trigger.id); missed++) begin
           outcome_t skipped = '{id: 7'(missed), default: '0};
@@ -206,8 +206,8 @@ module nbk_matcher_design_tb;
       last_id = trigger.id;
       begin
         outcome_t outcome = '{id: trigger.id, time_value: trigger.time_value, default: '0};
-        int owner = slot_owner[trigger.id % 8];
-        bit busy = 1'b0;
+        int       owner = slot_owner[trigger.id%8];
+        bit       busy = 1'b0;
         if (owner >= 0) begin
           logic [31:0] retire_at = outcomes[owner].time_value + 32'(RETIRE_TICKS);
           logic [31:0] distance = fire - retire_at;
@@ -220,7 +220,7 @@ module nbk_matcher_design_tb;
         else if (busy) outcome.busy = 1'b1;
         else outcome.accepted = 1'b1;
         outcomes.push_back(outcome);
-        if (outcome.accepted) slot_owner[trigger.id % 8] = outcomes.size() - 1;
+        if (outcome.accepted) slot_owner[trigger.id%8] = outcomes.size() - 1;
       end
     end
   endtask
@@ -229,11 +229,11 @@ module nbk_matcher_design_tb;
                                             logic [2:0] tag);
     logic [51:0] packet = '0;
     packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
-    packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = record[NBK_REC_STAMP_LO+:24];
-    packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = record[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
-    packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
+    packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO]     = record[NBK_REC_STAMP_LO+:24];
+    packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO]       = record[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
+    packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]   = record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
     if (is_tagged) begin
-      packet[NBK_HIT_MULTI] = multi;
+      packet[NBK_HIT_MULTI]                   = multi;
       packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = tag;
     end
     return {is_tagged ? NBK_KIND_TAG : NBK_KIND_HIT, packet[51:8]};
@@ -242,7 +242,7 @@ module nbk_matcher_design_tb;
   function automatic logic [45:0] ctrl_event(logic [2:0] sub, logic [40:0] payload);
     logic [51:0] packet = '0;
     packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = sub;
-    packet[48:8] = payload;
+    packet[48:8]                          = payload;
     return {NBK_KIND_CTRL, packet[51:8]};
   endfunction
 
@@ -251,44 +251,51 @@ module nbk_matcher_design_tb;
     foreach (records[index]) begin
       logic [63:0] record = records[index].data;
       logic [31:0] first = record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
-      logic [1:0] kind = record[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+      logic [ 1:0] kind = record[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
       if (kind == NBK_REC_TIME_MARKER) begin
         logic [51:0] packet = '0;
         packet[NBK_TMK_HIGH_HI:NBK_TMK_HIGH_LO] = first[31:24];
         expected_records.push_back(ctrl_event(NBK_SUB_TIME_MARKER, packet[48:8]));
       end else if (kind == NBK_REC_HIT) begin
-        int matching[$];
+        int matching    [$];
         int oldest = -1;
         int pick = -1;
         if (mode != NBK_READOUT_STREAM) begin
           foreach (outcomes[which]) begin
             if (!outcomes[which].accepted) continue;
             if (not_after(first, outcomes[which].time_value + POST) && oldest < 0) oldest = which;
-            if (not_after(outcomes[which].time_value - PRE, first) &&
-                not_after(first, outcomes[which].time_value + POST))
+            if (not_after(
+                    outcomes[which].time_value - PRE, first
+                ) && not_after(
+                    first, outcomes[which].time_value + POST
+                ))
               matching.push_back(which);
           end
         end
         // Lowest in ring order from the oldest live slot
         for (int step = 0; step < 8 && pick < 0 && matching.size() > 0; step++) begin
           int slot = (outcomes[oldest].id + step) % 8;
-          foreach (matching[which]) if (outcomes[matching[which]].id % 8 == slot) pick = matching[which];
+          foreach (matching[which])
+          if (outcomes[matching[which]].id % 8 == slot) pick = matching[which];
         end
         if (pick >= 0) begin
           outcomes[pick].hits++;
-          expected_records.push_back(hit_event(record, 1'b1, matching.size() > 1,
-                                               outcomes[pick].id[2:0]));
+          expected_records.push_back(hit_event(
+                                     record, 1'b1, matching.size() > 1, outcomes[pick].id[2:0]));
         end else if (mode != NBK_READOUT_TRIGGERED) begin
           expected_records.push_back(hit_event(record, 1'b0, 1'b0, 3'd0));
         end
       end else if (kind == NBK_REC_RUN) begin
         logic [31:0] last = first + 32'(record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
-        int count = record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO];
+        int          count = record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO];
         if (record[NBK_REC_BUFFER_RUN]) last = first + 32'(record[NBK_REC_SPAN_LO+:10]);
         if (mode != NBK_READOUT_STREAM) begin
           foreach (outcomes[which]) begin
-            if (outcomes[which].accepted && not_after(first, outcomes[which].time_value + POST) &&
-                not_after(outcomes[which].time_value - PRE, last))
+            if (outcomes[which].accepted && not_after(
+                    first, outcomes[which].time_value + POST
+                ) && not_after(
+                    outcomes[which].time_value - PRE, last
+                ))
               outcomes[which].drops += count;
           end
         end
@@ -296,7 +303,7 @@ module nbk_matcher_design_tb;
           logic [51:0] packet = '0;
           packet[NBK_RUN_FIRST_HI:NBK_RUN_FIRST_LO] = first[23:0];
           packet[NBK_RUN_COUNT_HI:NBK_RUN_COUNT_LO] = 10'(count);
-          packet[NBK_RUN_BUFFER] = record[NBK_REC_BUFFER_RUN];
+          packet[NBK_RUN_BUFFER]                    = record[NBK_REC_BUFFER_RUN];
           expected_records.push_back(ctrl_event(NBK_SUB_DROP_RUN, packet[48:8]));
         end
       end
@@ -305,9 +312,9 @@ module nbk_matcher_design_tb;
 
   // Compare what left against the model
   task automatic check_outputs(logic [1:0] mode, string scenario);
-    logic [45:0] others[$];
-    int summary_seen[int];
-    int last_tagged[int];
+    logic [45:0] others      [$];
+    int          summary_seen[int];
+    int          last_tagged [int];
     foreach (seen[index]) begin
       logic [45:0] event_bits = seen[index];
       logic [51:0] packet = {event_bits[43:0], 8'd0};
@@ -319,29 +326,39 @@ module nbk_matcher_design_tb;
         foreach (outcomes[which]) begin
           if (outcomes[which].id != id) continue;
           found = 1'b1;
-          `NBK_CHECK_EQ(packet[NBK_SUM_LATE], outcomes[which].late, $sformatf("%s summary %0d late", scenario, id));
-          `NBK_CHECK_EQ(packet[NBK_SUM_BUSY], outcomes[which].busy, $sformatf("%s summary %0d busy", scenario, id));
-          `NBK_CHECK_EQ(packet[NBK_SUM_MISSED], !outcomes[which].accepted && !outcomes[which].late && !outcomes[which].busy, $sformatf("%s summary %0d missed", scenario, id));
-          `NBK_CHECK_EQ(int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]), outcomes[which].hits, $sformatf("%s summary %0d hits", scenario, id));
-          `NBK_CHECK_EQ(int'(packet[NBK_SUM_DROPS_HI:NBK_SUM_DROPS_LO]), outcomes[which].drops, $sformatf("%s summary %0d drops", scenario, id));
+          `NBK_CHECK_EQ(packet[NBK_SUM_LATE], outcomes[which].late, $sformatf(
+                        "%s summary %0d late", scenario, id));
+          `NBK_CHECK_EQ(packet[NBK_SUM_BUSY], outcomes[which].busy, $sformatf(
+                        "%s summary %0d busy", scenario, id));
+          `NBK_CHECK_EQ(packet[NBK_SUM_MISSED],
+                        !outcomes[which].accepted && !outcomes[which].late && !outcomes[which].busy,
+                        $sformatf("%s summary %0d missed", scenario, id));
+          `NBK_CHECK_EQ(int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]), outcomes[which].hits,
+                        $sformatf("%s summary %0d hits", scenario, id));
+          `NBK_CHECK_EQ(int'(packet[NBK_SUM_DROPS_HI:NBK_SUM_DROPS_LO]), outcomes[which].drops,
+                        $sformatf("%s summary %0d drops", scenario, id));
           if (last_tagged.exists(id % 8))
-            `NBK_CHECK(last_tagged[id % 8] < index, $sformatf("%s summary %0d after its hits", scenario, id));
+            `NBK_CHECK(last_tagged[id%8] < index, $sformatf(
+                       "%s summary %0d after its hits", scenario, id));
           last_tagged.delete(id % 8);
         end
         `NBK_CHECK(found, $sformatf("%s summary for unexpected ID %0d", scenario, id));
       end else begin
-        if (event_bits[45:44] == NBK_KIND_TAG) last_tagged[packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]] = index;
+        if (event_bits[45:44] == NBK_KIND_TAG)
+          last_tagged[packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]] = index;
         others.push_back(event_bits);
       end
     end
     `NBK_CHECK_EQ(others.size(), expected_records.size(), $sformatf("%s record events", scenario));
     foreach (expected_records[index]) begin
       if (index < others.size())
-        `NBK_CHECK_EQ(others[index], expected_records[index], $sformatf("%s record event %0d", scenario, index));
+        `NBK_CHECK_EQ(others[index], expected_records[index], $sformatf(
+                      "%s record event %0d", scenario, index));
     end
     if (mode != NBK_READOUT_STREAM) begin
       foreach (outcomes[which])
-        `NBK_CHECK(summary_seen.exists(outcomes[which].id), $sformatf("%s summary of ID %0d left", scenario, outcomes[which].id));
+      `NBK_CHECK(summary_seen.exists(outcomes[which].id), $sformatf(
+                 "%s summary of ID %0d left", scenario, outcomes[which].id));
     end else begin
       `NBK_CHECK_EQ(summary_seen.size(), 0, $sformatf("%s summaries in streaming", scenario));
     end
@@ -354,7 +371,7 @@ module nbk_matcher_design_tb;
     seen.delete();
     now_start = first_now;
     repeat (3) @(posedge clk);
-    readout <= mode;
+    readout     <= mode;
     m_evt_ready <= 1'b1;
     @(posedge clk);
     rst <= 1'b0;
@@ -401,7 +418,8 @@ module nbk_matcher_design_tb;
   // More than eight triggers and no hits at all
   task automatic scenario_quiet();
     start(32'h0010_0000, NBK_READOUT_TRIGGERED);
-    for (int index = 0; index < 12; index++) add_trigger(10 + index, 32'h0010_0400 + 300 * index, 100);
+    for (int index = 0; index < 12; index++)
+      add_trigger(10 + index, 32'h0010_0400 + 300 * index, 100);
     finish_scenario(NBK_READOUT_TRIGGERED, 1'b0, "quiet", 12 * 300 + 4000);
   endtask
 
@@ -411,7 +429,8 @@ module nbk_matcher_design_tb;
     start(base, NBK_READOUT_TRIGGERED);
     m_evt_ready <= 1'b0;
     for (int index = 0; index < 4; index++) add_record(make_time_marker(base - 32'h100 + index));
-    for (int index = 0; index < 12; index++) add_trigger(30 + index, base + 32'h400 + 300 * index, 100);
+    for (int index = 0; index < 12; index++)
+      add_trigger(30 + index, base + 32'h400 + 300 * index, 100);
     add_record(make_hit(20, base + 32'h400 - 10));
     add_record(make_hit(21, base + 32'h400 + 300 + 5));
     add_record(make_hit(22, base + 32'h400 + 300 * 9 + 1));
@@ -421,13 +440,231 @@ module nbk_matcher_design_tb;
     finish_scenario(NBK_READOUT_TRIGGERED, 1'b1, "held", 3000);
   endtask
 
+  // Event pulses, counted as the status counters would
+  int pulses_accepted = 0;
+  int pulses_late = 0;
+  int pulses_busy = 0;
+  int pulses_missed = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pulses_accepted <= 0;
+      pulses_late     <= 0;
+      pulses_busy     <= 0;
+      pulses_missed   <= 0;
+    end else begin
+      pulses_accepted <= pulses_accepted + int'(trig_accepted_event);
+      pulses_late     <= pulses_late + int'(trig_late_event);
+      pulses_busy     <= pulses_busy + int'(trig_busy_event);
+      pulses_missed   <= pulses_missed + int'(trig_missed_event);
+    end
+  end
+
+  // Summary flags as the specification states them: one flag per ID, written
+  // by every new trigger from the ID after the last one taken up to its own,
+  // and sent in ring order from the ID after the last one taken. Nothing may
+  // leave while the output is held, so the final flags give the whole order.
+  typedef enum int {
+    FLAG_NONE,
+    FLAG_LATE,
+    FLAG_BUSY,
+    FLAG_MISSED
+  } flag_t;
+
+  typedef struct {
+    int    id;
+    flag_t flag;
+  } flagged_t;
+
+  flagged_t expected_flagged [$];
+  flagged_t arrival_flagged  [$];
+  int       expected_accepted[$];
+  int       expected_counts  [4];
+
+  task automatic model_flags(logic [1:0] mode);
+    flag_t flags        [128] = '{default: FLAG_NONE};
+    int    slot_owner   [  8] = '{default: -1};
+    int    last_id = -1;
+    expected_flagged.delete();
+    arrival_flagged.delete();
+    expected_accepted.delete();
+    expected_counts = '{default: 0};
+    foreach (triggers[index]) begin
+      int    id = triggers[index].id;
+      int    step = (last_id < 0) ? 1 : (id - last_id + 128) % 128;
+      flag_t own = FLAG_NONE;
+      if (step < 1 || step > 63) continue;
+      for (int gap = 1; gap < step; gap++) begin
+        int missed = (last_id + gap) % 128;
+        flags[missed] = (mode == NBK_READOUT_STREAM) ? FLAG_NONE : FLAG_MISSED;
+        if (mode != NBK_READOUT_STREAM) begin
+          arrival_flagged.push_back('{missed, FLAG_MISSED});
+          expected_counts[FLAG_MISSED]++;
+        end
+      end
+      last_id = id;
+      if (mode != NBK_READOUT_STREAM) begin
+        if (triggers[index].age > LATENCY) own = FLAG_LATE;
+        else if (slot_owner[id%8] >= 0) own = FLAG_BUSY;
+        if (own == FLAG_NONE) begin
+          slot_owner[id%8] = id;
+          expected_accepted.push_back(id);
+        end else begin
+          arrival_flagged.push_back('{id, own});
+        end
+        expected_counts[own]++;
+      end
+      flags[id] = own;
+    end
+    for (int offset = 1; offset <= 128; offset++) begin
+      int id = (last_id + offset) % 128;
+      if (flags[id] != FLAG_NONE) expected_flagged.push_back('{id, flags[id]});
+    end
+  endtask
+
+  // Flagged summaries must match the model one for one and in order;
+  // accepted ones leave once each with nothing counted
+  task automatic check_flagged(string scenario);
+    flagged_t seen_flagged     [$];
+    int       accepted_seen    [int];
+    int       time_markers = 0;
+    foreach (seen[index]) begin
+      logic [45:0] event_bits = seen[index];
+      logic [51:0] packet = {event_bits[43:0], 8'd0};
+      bit          is_summary = event_bits[45:44] == NBK_KIND_CTRL &&
+          packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SUMMARY;
+      int id = packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO];
+      logic [2:0] flag_bits = {packet[NBK_SUM_LATE], packet[NBK_SUM_BUSY], packet[NBK_SUM_MISSED]};
+      if (!is_summary) begin
+        `NBK_CHECK(
+            event_bits[45:44] == NBK_KIND_CTRL &&
+                   packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_TIME_MARKER,
+            $sformatf("%s event %0d is a time marker", scenario, index));
+        time_markers++;
+        continue;
+      end
+      `NBK_CHECK_EQ(packet[NBK_SUM_HITS_HI:NBK_SUM_DROPS_LO], '0, $sformatf(
+                    "%s summary %0d counts", scenario, id));
+      case (flag_bits)
+        3'b000: begin
+          `NBK_CHECK(!accepted_seen.exists(id), $sformatf(
+                     "%s accepted summary %0d once", scenario, id));
+          accepted_seen[id] = index;
+        end
+        3'b100:  seen_flagged.push_back('{id, FLAG_LATE});
+        3'b010:  seen_flagged.push_back('{id, FLAG_BUSY});
+        3'b001:  seen_flagged.push_back('{id, FLAG_MISSED});
+        default: `NBK_ERROR($sformatf("%s summary %0d flags %b", scenario, id, flag_bits));
+      endcase
+    end
+
+    `NBK_CHECK_EQ(time_markers, 4, $sformatf("%s time markers", scenario));
+    `NBK_CHECK_EQ(accepted_seen.size(), expected_accepted.size(), $sformatf(
+                  "%s accepted summaries", scenario));
+    foreach (expected_accepted[index])
+      `NBK_CHECK(accepted_seen.exists(expected_accepted[index]), $sformatf(
+                 "%s accepted summary %0d left", scenario, expected_accepted[index]));
+    `NBK_CHECK_EQ(seen_flagged.size(), expected_flagged.size(), $sformatf(
+                  "%s flagged summaries", scenario));
+    foreach (expected_flagged[index]) begin
+      if (index >= seen_flagged.size()) break;
+      `NBK_CHECK(seen_flagged[index] == expected_flagged[index], $sformatf(
+                 "%s flagged summary %0d is ID %0d kind %s, expected ID %0d kind %s",
+                 scenario,
+                 index,
+                 seen_flagged[index].id,
+                 seen_flagged[index].flag.name(),
+                 expected_flagged[index].id,
+                 expected_flagged[index].flag.name()
+                 ));
+    end
+
+    `NBK_CHECK_EQ(pulses_accepted, expected_accepted.size(), $sformatf(
+                  "%s accepted pulses", scenario));
+    `NBK_CHECK_EQ(pulses_late, expected_counts[FLAG_LATE], $sformatf("%s late pulses", scenario));
+    `NBK_CHECK_EQ(pulses_busy, expected_counts[FLAG_BUSY], $sformatf("%s busy pulses", scenario));
+    `NBK_CHECK_EQ(pulses_missed, expected_counts[FLAG_MISSED], $sformatf(
+                  "%s missed pulses", scenario));
+  endtask
+
+  // Four time markers fill the output queue before the first trigger, so no
+  // summary can leave until the output is released
+  task automatic hold_and_release(logic [31:0] base, int last_fire, string scenario);
+    m_evt_ready <= 1'b0;
+    while (int'(now - base) < last_fire + RETIRE_TICKS + 2000) @(posedge clk);
+    `NBK_CHECK_EQ(seen.size(), 0, $sformatf("%s nothing leaves while held", scenario));
+    m_evt_ready <= 1'b1;
+    repeat (2000) @(posedge clk);
+    model_flags(NBK_READOUT_TRIGGERED);
+    check_flagged(scenario);
+    $display("%s: %0d flagged summaries, %0d accepted, %0d events out", scenario,
+             expected_flagged.size(), expected_accepted.size(), seen.size());
+  endtask
+
+  // Triggers fire 100 cycles apart from base + 400h, aged 100 or L + 1
+  task automatic add_fired(logic [31:0] base, int index, int id, bit late);
+    int age = late ? LATENCY + 1 : 100;
+    add_trigger(id, base + 32'h400 + 32'(100 * index) - 32'(age), age);
+  endtask
+
+  // 33 late or busy triggers and 87 missed IDs while held, one jump of 63
+  // across the ID wrap among them, then released
+  task automatic scenario_flood();
+    logic [31:0] base = 32'h0300_0000;
+    int          fired = 0;
+    start(base, NBK_READOUT_TRIGGERED);
+    m_evt_ready <= 1'b0;
+    for (int index = 0; index < 4; index++) add_record(make_time_marker(base - 32'h100 + index));
+    for (int id = 100; id < 108; id++) add_fired(base, fired++, id, 1'b0);
+    add_fired(base, fired++, 108, 1'b0);
+    add_fired(base, fired++, 109, 1'b1);
+    add_fired(base, fired++, 44, 1'b0);
+    add_fired(base, fired++, 45, 1'b1);
+    add_fired(base, fired++, 109, 1'b0);
+    add_fired(base, fired++, 47, 1'b0);
+    for (int id = 48; id < 76; id++) add_fired(base, fired++, id, id % 3 == 0);
+    add_fired(base, fired++, 100, 1'b0);
+    hold_and_release(base, 100 * fired, "flood");
+    `NBK_CHECK(expected_counts[FLAG_LATE] + expected_counts[FLAG_BUSY] > 16,
+               "flood: more than 16 late or busy summaries");
+    `NBK_CHECK(expected_flagged == arrival_flagged, "flood: ring order is the order of arrival");
+  endtask
+
+  // IDs come round while summaries wait: each ID keeps its newest summary, an
+  // accepted trigger clears its ID, and the order follows the last ID taken
+  task automatic scenario_round();
+    logic [31:0] base = 32'h0400_0000;
+    int          fired = 0;
+    start(base, NBK_READOUT_TRIGGERED);
+    m_evt_ready <= 1'b0;
+    for (int index = 0; index < 4; index++) add_record(make_time_marker(base - 32'h100 + index));
+    add_fired(base, fired++, 100, 1'b0);
+    add_fired(base, fired++, 101, 1'b0);
+    add_fired(base, fired++, 108, 1'b0);
+    add_fired(base, fired++, 109, 1'b1);
+    add_fired(base, fired++, 44, 1'b0);
+    add_fired(base, fired++, 107, 1'b0);
+    add_fired(base, fired++, 110, 1'b1);
+    hold_and_release(base, 100 * fired, "round");
+    `NBK_CHECK(expected_flagged.size() < arrival_flagged.size(), "round: summaries replaced");
+  endtask
+
   initial begin
+    string test_name;
     void'($urandom(nbk_tb_pkg::tb_seed()));
-    scenario_wrap(NBK_READOUT_TRIGGERED, "wrap triggered");
-    scenario_wrap(NBK_READOUT_COMBINED, "wrap combined");
-    scenario_wrap(NBK_READOUT_STREAM, "wrap streaming");
-    scenario_quiet();
-    scenario_held();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    case (test_name)
+      "smoke": begin
+        scenario_wrap(NBK_READOUT_TRIGGERED, "wrap triggered");
+        scenario_wrap(NBK_READOUT_COMBINED, "wrap combined");
+        scenario_wrap(NBK_READOUT_STREAM, "wrap streaming");
+        scenario_quiet();
+        scenario_held();
+      end
+      "flood": scenario_flood();
+      "round": scenario_round();
+      default: `NBK_ERROR({"unknown test ", test_name});
+    endcase
     `NBK_FINISH;
   end
 

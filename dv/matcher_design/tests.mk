@@ -1,4 +1,4 @@
-# Trigger matcher, the designer's directed test
+# Trigger matcher, the designer's directed tests
 
 BENCHES += matcher_design_tb
 BENCH_matcher_design_tb_F := dv/matcher_design/nbk_matcher_design_tb.f
@@ -7,4 +7,12 @@ BENCH_matcher_design_tb_FLAGS := -Wno-WIDTHEXPAND
 
 TESTS += matcher_design_smoke
 TEST_matcher_design_smoke_BENCH := matcher_design_tb
-TEST_matcher_design_smoke_ARGS := +seed=1 +timeout=200000
+TEST_matcher_design_smoke_ARGS := +seed=1 +test=smoke +timeout=200000
+
+TESTS += matcher_design_flood
+TEST_matcher_design_flood_BENCH := matcher_design_tb
+TEST_matcher_design_flood_ARGS := +seed=2 +test=flood +timeout=200000
+
+TESTS += matcher_design_round
+TEST_matcher_design_round_BENCH := matcher_design_tb
+TEST_matcher_design_round_ARGS := +seed=3 +test=round +timeout=200000

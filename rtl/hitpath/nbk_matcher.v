@@ -5,9 +5,7 @@
 // counts it and writes the output event. Triggers retire once the decided time,
 // the oldest of D, the oldest undecided record and the merge's low-water mark,
 // is past their window, so a summary always follows the hits it counts.
-module nbk_matcher #(
-    parameter integer SUMMARY_QUEUE_DEPTH = 16
-) (
+module nbk_matcher (
     clk,
     rst,
     readout,
@@ -49,7 +47,6 @@ module nbk_matcher #(
   localparam integer SLOTS = NBK_TRIG_SLOTS;
   localparam integer SLOT_W = 3;
   localparam integer PENDING_W = 2;
-  localparam integer MISSED_W = 6;
   localparam integer EVT_W = NBK_KIND_W + NBK_BODY_W;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
@@ -173,9 +170,9 @@ module nbk_matcher #(
   wire [NBK_SUM_HITS_W-1:0] retire_hits;
   wire [NBK_SUM_DROPS_W-1:0] retire_drops;
   wire                   request_valid;
-  wire [NBK_TRIG_ID_W-1:0] request_first_missed;
-  wire [     MISSED_W-1:0] request_missed;
+  wire [NBK_TRIG_ID_W-1:0] request_first;
   wire [NBK_TRIG_ID_W-1:0] request_id;
+  wire                   request_missed;
   wire                   request_late;
   wire                   request_busy;
   wire                   count_hit;
@@ -215,9 +212,9 @@ module nbk_matcher #(
       .retire_hits         (retire_hits),
       .retire_drops        (retire_drops),
       .request_valid       (request_valid),
-      .request_first_missed(request_first_missed),
-      .request_missed      (request_missed),
+      .request_first       (request_first),
       .request_id          (request_id),
+      .request_missed      (request_missed),
       .request_late        (request_late),
       .request_busy        (request_busy),
       .trig_accepted_event (trig_accepted_event),
@@ -226,7 +223,7 @@ module nbk_matcher #(
       .trig_missed_event   (trig_missed_event)
   );
 
-  // Summaries that leave at once
+  // Late, busy and missed summaries, one flag per trigger ID
   wire                     quick_valid;
   wire                     quick_take;
   wire [NBK_TRIG_ID_W-1:0] quick_id;
@@ -234,23 +231,21 @@ module nbk_matcher #(
   wire                     quick_busy;
   wire                     quick_missed;
 
-  nbk_matcher_summary #(
-      .DEPTH(SUMMARY_QUEUE_DEPTH)
-  ) u_summary (
-      .clk           (clk),
-      .rst           (rst),
-      .s_valid       (request_valid),
-      .s_first_missed(request_first_missed),
-      .s_missed      (request_missed),
-      .s_id          (request_id),
-      .s_late        (request_late),
-      .s_busy        (request_busy),
-      .m_valid       (quick_valid),
-      .m_ready       (quick_take),
-      .m_id          (quick_id),
-      .m_late        (quick_late),
-      .m_busy        (quick_busy),
-      .m_missed      (quick_missed)
+  nbk_matcher_summary u_summary (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (request_valid),
+      .s_first (request_first),
+      .s_id    (request_id),
+      .s_missed(request_missed),
+      .s_late  (request_late),
+      .s_busy  (request_busy),
+      .m_valid (quick_valid),
+      .m_ready (quick_take),
+      .m_id    (quick_id),
+      .m_late  (quick_late),
+      .m_busy  (quick_busy),
+      .m_missed(quick_missed)
   );
 
   // Output queue

@@ -1,6 +1,7 @@
 // Trigger table of the matcher: eight slots, a trigger with ID n in slot n mod 8.
 // A new trigger is taken in the cycle after its pulse, or refused as late or
-// busy, and the IDs skipped since the last one are reported as missed. Each
+// busy. Every new trigger is also passed on to the summary flags with the IDs
+// skipped since the last one, which are missed outside streaming mode. Each
 // slot's window edges are registered for the record pipeline, and a slot whose
 // window end is older than the decided time is offered for retirement.
 module nbk_matcher_table (
@@ -33,9 +34,9 @@ module nbk_matcher_table (
     retire_hits,
     retire_drops,
     request_valid,
-    request_first_missed,
-    request_missed,
+    request_first,
     request_id,
+    request_missed,
     request_late,
     request_busy,
     trig_accepted_event,
@@ -93,9 +94,9 @@ module nbk_matcher_table (
   output wire [NBK_SUM_DROPS_W-1:0] retire_drops;
 
   output wire request_valid;
-  output wire [NBK_TRIG_ID_W-1:0] request_first_missed;
-  output wire [MISSED_W-1:0] request_missed;
+  output wire [NBK_TRIG_ID_W-1:0] request_first;
   output wire [NBK_TRIG_ID_W-1:0] request_id;
+  output wire request_missed;
   output wire request_late;
   output wire request_busy;
 
@@ -281,25 +282,25 @@ module nbk_matcher_table (
     end
   end
 
-  assign window_valid = window_valid_reg;
-  assign older = older_reg;
+  assign window_valid        = window_valid_reg;
+  assign older               = older_reg;
 
-  assign retire_valid = retire_enable && (retire_ready != {SLOTS{1'b0}});
-  assign retire_id = id_reg[retire_slot];
-  assign retire_hits = hits_reg[retire_slot];
-  assign retire_drops = drops_reg[retire_slot];
+  assign retire_valid        = retire_enable && (retire_ready != {SLOTS{1'b0}});
+  assign retire_id           = id_reg[retire_slot];
+  assign retire_hits         = hits_reg[retire_slot];
+  assign retire_drops        = drops_reg[retire_slot];
 
-  assign request_valid = trig_counted && ((missed_count != {MISSED_W{1'b0}}) || trig_late ||
-      trig_busy);
-  assign request_first_missed = last_reg + 1'b1;
-  assign request_missed = missed_count;
-  assign request_id = s_trig_id;
-  assign request_late = trig_late;
-  assign request_busy = !trig_late && trig_busy;
+  // In streaming mode the write only clears old flags
+  assign request_valid       = trig_new;
+  assign request_first       = have_last_reg ? last_reg + 1'b1 : s_trig_id;
+  assign request_id          = s_trig_id;
+  assign request_missed      = judging;
+  assign request_late        = refuse_late;
+  assign request_busy        = refuse_busy;
 
   assign trig_accepted_event = accepted_event_reg;
-  assign trig_late_event = late_event_reg;
-  assign trig_busy_event = busy_event_reg;
-  assign trig_missed_event = missed_busy;
+  assign trig_late_event     = late_event_reg;
+  assign trig_busy_event     = busy_event_reg;
+  assign trig_missed_event   = missed_busy;
 
 endmodule

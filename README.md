@@ -157,8 +157,12 @@ test or a weakness, with its reason.
 - The channel array's bound checker (cross trigger and held injection) is
   compiled by no testbench, because the tile benches run without the unit
   checkers, so it has only been linted.
-- The matcher's queue for late, busy and missed summaries holds 16. Beyond
-  that those summaries are lost while the counters stay exact.
+- A late, busy or missed summary still waiting when its trigger ID comes
+  round again, 128 IDs later, is replaced by the newer one, as the
+  specification states. The matcher testbench written from the specification
+  still models the older 16-entry queue, so it forgives a lost flagged
+  summary beyond 14 outstanding and does not check their order; the design
+  testbench's flood and round tests do check both.
 - While a chip is held, any command other than the releasing write stalls its
   configuration, so the controller must send none.
 - Timing at 64 MHz is not signed off. `make synth` has not completed at full
