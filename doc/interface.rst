@@ -906,7 +906,11 @@ failover mask: the lowest-numbered port of the mask that is locked, or if
 none is locked, the lowest-numbered port of the mask. It then changes only
 by another ``ROUTE`` write or by failover, never back on its own. A change
 takes effect at a packet boundary: a packet on the line finishes on the old
-port and the next one goes to the new port. When the upstream port changes,
+port and the next one goes to the new port. A packet is on the line from the
+moment its transmitter chooses its start-of-packet. Until then it stays in
+the router and goes to whichever port is upstream at that moment, ahead of
+every later packet of its source. This holds for a packet waiting for the
+far end's XON, behind a K-group or behind another character. When the upstream port changes,
 its ``CMD_ENABLE`` bit moves with it: if the old port's bit was set it is
 cleared and the new port's bit is set. Software therefore enables commands on
 the current upstream port only, and a chip with two possible parents never
@@ -1005,8 +1009,30 @@ old line is decoded within 65 cycles of its commit, while the report needs at
 least 360 cycles for its first hop. A flush marker that has not started when
 a ``ROUTE`` write clears hold is dropped, and the controller discards a late
 flush marker of a failover whose hold it has already cleared (its port
-fields identify it). Packets lost with a dead link are counted, not
-recovered.
+fields identify it).
+
+A failover during hold is handled in the same way. Every failover queues a
+flush marker on the port it leaves, naming that port as old and the port it
+moves to as new, and each port holds one marker. Back-to-back failovers
+therefore leave one marker on every port the chip has left, and the markers
+form a chain from the old parent's port to the newest port. If the chip
+leaves a port again before that port's marker has started, the new marker
+replaces the waiting one, because it follows everything the waiting one would
+have followed. There is one FAILOVER report. A failover before it has left
+moves it to the newest port and adds one to its count. For example, with mask
+{0, 1, 2}, losing lock on port 0 and then on port 1 before anything has left
+gives the marker (old 0, new 1) on port 0, the marker (old 1, new 2) on port 1
+and one report with count 2 on port 2. The controller follows the chain from
+the old parent's port. For every port on it, it waits for that port's marker
+or reads the parent on that port with ``FIFO_LEVEL`` zero, and then clears
+hold.
+
+Only a packet that had started on the old line can be lost with a dead link.
+It is not recovered. The old parent counts it in ``ABORT`` of its port toward
+the chip, because a dead line cuts it with code errors or loss of lock and a
+soft link reset of the chip's port cuts it as well. A packet that starts
+after the parent's receiver has already lost lock is lost without a count,
+because neither chip can tell it from a delivered one.
 
 After a failover, a local packet that the router had already taken may leave
 on the new port before the reply to the releasing write, so the controller

@@ -272,12 +272,11 @@ Cycle model of the output stage
 
 The first router design read the upstream port in the cycle it loaded a
 packet into that port's output register, and the transmitter started the
-packet later, once the far end was XON. The router now keeps a packet in its
-input until a transmitter takes it, which is the fix below, and the only
-packet still bound early is the one in the transmitter's own holding
-register. A route change or failover in between leaves the packet
-bound to the old port, so the route state is read in one cycle and acted on
-later. ``model/route_pipe.m`` follows this stage for one chip through a
+packet later, once the far end was XON. A route change or failover in
+between left the packet bound to the old port, so the route state was read in
+one cycle and acted on later. The router now keeps a packet in its input
+until a transmitter takes it, and the transmitter takes it only in the cycle
+it chooses its start-of-packet, which is the fix below. ``model/route_pipe.m`` follows this stage for one chip through a
 failover, cycle by cycle. Each step is one clock, and the clock's inputs are
 the rule's parameters: loss of lock on the old port, arrival of a
 start-of-packet at either parent, either parent forwarding its oldest packet,

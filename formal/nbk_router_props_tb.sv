@@ -71,6 +71,7 @@ module nbk_router_props_tb;
       .port_rst           (4'b0000),
       .m_tx_valid         (tx_valid),
       .m_tx_ready         (tx_ready),
+      .m_tx_pending       (),
       .m_tx_data          (tx_data),
       .m_tx_kind          (tx_kind),
       .fc_xoff            (fc_xoff),

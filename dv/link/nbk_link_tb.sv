@@ -79,7 +79,8 @@ module nbk_link_tb;
   nbk_link_tx u_tx_``side ( \
       .clk(clk), .rst(tx_rst_``side), .link_tx(link_tx_``side), .res_time(res_time), \
       .port_mode(port_mode), .s_pkt_valid(s_pkt_valid_``side), .s_pkt_ready(s_pkt_ready_``side), \
-      .s_pkt_data(s_pkt_data_``side), .s_pkt_kind(s_pkt_kind_``side), .far_xoff(far_xoff_``side), \
+      .s_pkt_data(s_pkt_data_``side), .s_pkt_kind(s_pkt_kind_``side), \
+      .s_pkt_pending(s_pkt_valid_``side), .far_xoff(far_xoff_``side), \
       .local_xoff(local_xoff_``side), .local_resend(local_resend_``side), \
       .s_sync_valid(s_sync_valid_``side), .s_sync_ready(s_sync_ready_``side), \
       .s_sync_age(s_sync_age_``side), .s_sync_arrival(s_sync_arrival_``side), \

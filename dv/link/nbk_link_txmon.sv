@@ -485,9 +485,9 @@ module nbk_link_txmon #(
         !(s_pkt_valid && s_pkt_ready)) begin
       automatic bit on_line = packet_active || (pred_late.k && (pred_late.value == NBK_K_SOP_CTRL ||
           pred_late.value == NBK_K_SOP_HIT || pred_late.value == NBK_K_SOP_TAG));
-      automatic bit held = pred_late.k && (pred_late.value == NBK_K_SOP_CTRL ||
-          pred_late.value == NBK_K_SOP_HIT || pred_late.value == NBK_K_SOP_TAG) ?
-          packet_q.size() > 1 : packet_q.size() > 0;
+      // The transmitter takes a packet only as it starts it, so a packet waits
+      // while it is offered and not taken
+      automatic bit held = s_pkt_valid;
       `NBK_CHECK(xoff_wait === (held && far_xoff && !on_line), $sformatf(
                  "%s xoff_wait %0d in cycle %0d: %0d packets held, far_xoff %0d, packet on the line %0d (%0d characters left), next %s",
                  NAME, xoff_wait, now_cycle, packet_q.size(), far_xoff, on_line, packet_left, char_name(

@@ -146,6 +146,7 @@ module nbk_review_route_tb;
       .port_rst(port_soft_reset),
       .m_tx_valid(m_tx_valid),
       .m_tx_ready(m_tx_ready),
+      .m_tx_pending(),
       .m_tx_data(m_tx_data),
       .m_tx_kind(m_tx_kind),
       .fc_xoff(fc_xoff),

@@ -86,6 +86,7 @@ module nbk_router_tb;
       .port_rst           (port_rst),
       .m_tx_valid         (m_tx_valid),
       .m_tx_ready         (m_tx_ready),
+      .m_tx_pending       (),
       .m_tx_data          (m_tx_data),
       .m_tx_kind          (m_tx_kind),
       .fc_xoff            (fc_xoff),
@@ -1078,8 +1079,9 @@ module nbk_router_tb;
     u_scoreboard.final_checks();
   endtask
 
-  // Losing lock with no other port in the mask changes nothing; a packet into
-  // the upstream port is killed and counted
+  // Losing lock with no other port in the mask changes nothing. A data packet
+  // into the upstream port is dropped without a count, because HOP_KILL counts
+  // only the hop limit.
   task automatic test_cex_no_backup();
     logic [6:0] chip;
     int         executed;
@@ -1095,11 +1097,11 @@ module nbk_router_tb;
     `NBK_CHECK_EQ(upstream_port, 2'd0, "upstream unchanged without a backup port");
     `NBK_CHECK_EQ(hold_active, 1'b0, "no hold without a backup port");
     `NBK_CHECK_EQ(u_scoreboard.seen_failovers, 0, "no failover without a backup port");
-    u_scoreboard.upstream_data_hop_kill = 1;
-    executed                            = u_config.executed;
+    executed = u_config.executed;
     rx_push(0, make_hit(0, 1, 7'd5, 5'd1));
     cycles(2000);
-    `NBK_CHECK_EQ(u_scoreboard.seen_hop_kill[0], 1, "hop kill of a hit into the upstream port");
+    `NBK_CHECK_EQ(u_scoreboard.seen_hop_kill[0], 0, "no hop kill for a hit into the upstream port");
+    `NBK_CHECK_EQ(int'(fifo_level[3:0]), 0, "hit into the upstream port not queued");
     `NBK_CHECK_EQ(u_config.executed, executed, "hit into the upstream port not executed");
     rx_locked[0] = 1;
     drain();
@@ -1179,13 +1181,16 @@ module nbk_router_tb;
     u_scoreboard.final_checks();
   endtask
 
-  // A packet waiting for the old port at failover goes to the new port after the release reply
+  // A packet waiting for the old port at failover goes to the new port ahead of
+  // every later packet of its source. It was taken from the local source before
+  // the release reply, so it also leads that reply.
   task automatic test_cex_waiting_packet();
     logic        [ 6:0] chip;
     logic        [65:0] waiting;
     logic        [65:0] reply;
     packet_t            first;
     packet_t            second;
+    packet_t            later     [4];
     logic        [65:0] after     [$];
     int unsigned        taken_old;
     int                 index;
@@ -1216,25 +1221,29 @@ module nbk_router_tb;
     wait_executed(executed + 1);
     cycles(3000);
 
-    // Later hits, after the release
-    for (int i = 2; i < 4; i++) u_local.push(make_hit(SRC_LOCAL, i, chip, 0));
-    cycles(3000);
-    `NBK_CHECK_EQ(tx_taken(0), taken_old, "nothing more for the old port");
-    `NBK_CHECK(!m_tx_valid[0] || is_router_built(m_tx_kind[1:0], m_tx_data[63:0]),
-               "only the flush marker is left for the old port");
-    for (int i = index; i < u_tx1.commit_packet.size(); i++)
-      if (!is_router_built(u_tx1.commit_packet[i][65:64], u_tx1.commit_packet[i][63:0]))
-        after.push_back(u_tx1.commit_packet[i]);
-    `NBK_CHECK_EQ(after.size(), 4, "release reply and three hits on the new port");
-    if (after.size() >= 2) begin
-      reply = after[0];
-      `NBK_CHECK_EQ(reply[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO], NBK_SUB_REPLY,
-                    "subtype of the first packet after the release");
-      `NBK_CHECK_EQ(after[1], waiting, "the waiting hit right after the release reply");
+    // Later hits, after the release. The old transmitter is ready again, and
+    // the flush marker it never took was dropped at the release.
+    for (int i = 2; i < 4; i++) begin
+      later[i] = make_hit(SRC_LOCAL, i, chip, 0);
+      u_local.push(later[i]);
     end
     u_scoreboard.router_built[0].delete();
     u_tx0.credits = -1;
     cycles(3000);
+    `NBK_CHECK_EQ(tx_taken(0), taken_old, "nothing more for the old port");
+    for (int i = index; i < u_tx1.commit_packet.size(); i++)
+      if (!is_router_built(u_tx1.commit_packet[i][65:64], u_tx1.commit_packet[i][63:0]))
+        after.push_back(u_tx1.commit_packet[i]);
+    `NBK_CHECK_EQ(after.size(), 4, "waiting hit, release reply and two later hits on the new port");
+    if (after.size() == 4) begin
+      reply = after[1];
+      `NBK_CHECK_EQ(after[0], waiting, "the waiting hit first on the new port");
+      `NBK_CHECK_EQ(reply[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO], NBK_SUB_REPLY,
+                    "release reply after the waiting hit");
+      for (int i = 2; i < 4; i++)
+        `NBK_CHECK_EQ(after[i], {later[i].kind, later[i].data}, $sformatf(
+                      "later hit %0d in order", i));
+    end
     u_scoreboard.final_checks();
   endtask
 

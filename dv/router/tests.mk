@@ -43,7 +43,6 @@ TEST_router_model_cex_2_ARGS := +seed=22 +test=model_cex_2 +timeout=400000
 TESTS += router_model_cex_3
 TEST_router_model_cex_3_BENCH := router_tb
 TEST_router_model_cex_3_ARGS := +seed=23 +test=model_cex_3 +timeout=400000
-TEST_router_model_cex_3_XFAIL := expects a data packet on the upstream port to count as a hop kill, a rule the specification did not adopt
 
 TESTS += router_model_cex_4
 TEST_router_model_cex_4_BENCH := router_tb
@@ -56,4 +55,3 @@ TEST_router_model_cex_5_ARGS := +seed=25 +test=model_cex_5 +timeout=400000
 TESTS += router_model_cex_6
 TEST_router_model_cex_6_BENCH := router_tb
 TEST_router_model_cex_6_ARGS := +seed=26 +test=model_cex_6 +timeout=400000
-TEST_router_model_cex_6_XFAIL := after a failover the waiting packet leaves before the release reply (proposed rule)

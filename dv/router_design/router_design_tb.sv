@@ -40,6 +40,7 @@ module nbk_router_design_tb;
   logic [  3:0] port_rst = '0;
   logic [  3:0] m_tx_valid;
   logic [  3:0] m_tx_ready = 4'hF;
+  logic [  3:0] m_tx_pending;
   logic [255:0] m_tx_data;
   logic [  7:0] m_tx_kind;
   logic [  3:0] fc_xoff;
@@ -91,6 +92,7 @@ module nbk_router_design_tb;
       .port_rst           (port_rst),
       .m_tx_valid         (m_tx_valid),
       .m_tx_ready         (m_tx_ready),
+      .m_tx_pending       (m_tx_pending),
       .m_tx_data          (m_tx_data),
       .m_tx_kind          (m_tx_kind),
       .fc_xoff            (fc_xoff),

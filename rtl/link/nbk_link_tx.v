@@ -20,6 +20,7 @@ module nbk_link_tx #(
     output wire        s_pkt_ready,
     input  wire [63:0] s_pkt_data,
     input  wire [ 1:0] s_pkt_kind,
+    input  wire        s_pkt_pending,
     input  wire        far_xoff,
     input  wire        local_xoff,
     input  wire        local_resend,
@@ -87,11 +88,9 @@ module nbk_link_tx #(
   reg [7:0] group_crc_reg;
 
   // Packets
-  reg hold_valid_reg;
-  reg [NBK_PACKET_W-1:0] hold_data_reg;
-  reg [NBK_KIND_W-1:0] hold_kind_reg;
   reg packet_open_reg;
   reg packet_on_line_reg;
+  reg out_of_reset_reg;
   reg [2:0] packet_count_reg;
   reg [NBK_PACKET_W-1:0] packet_data_reg;
 
@@ -121,6 +120,7 @@ module nbk_link_tx #(
   reg pick_probe_all;
   reg pick_packet;
   reg pick_sop;
+  reg sop_open;
   reg pick_loop;
   reg pick_prbs;
   reg char_k;
@@ -172,6 +172,7 @@ module nbk_link_tx #(
     pick_probe_all = 1'b0;
     pick_packet    = 1'b0;
     pick_sop       = 1'b0;
+    sop_open       = 1'b0;
     pick_loop      = 1'b0;
     pick_prbs      = 1'b0;
     char_k         = 1'b1;
@@ -209,13 +210,16 @@ module nbk_link_tx #(
         pick_packet = 1'b1;
         char_k      = 1'b0;
         char_data   = packet_data_reg[NBK_PACKET_W-1-:8];
-      end else if (hold_valid_reg && !far_xoff) begin
-        pick_sop = 1'b1;
-        case (hold_kind_reg)
-          NBK_KIND_HIT: char_data = NBK_K_SOP_HIT;
-          NBK_KIND_TAG: char_data = NBK_K_SOP_TAG;
-          default:      char_data = NBK_K_SOP_CTRL;
-        endcase
+      end else if (!far_xoff && out_of_reset_reg) begin
+        sop_open = 1'b1;
+        if (s_pkt_valid) begin
+          pick_sop = 1'b1;
+          case (s_pkt_kind)
+            NBK_KIND_HIT: char_data = NBK_K_SOP_HIT;
+            NBK_KIND_TAG: char_data = NBK_K_SOP_TAG;
+            default:      char_data = NBK_K_SOP_CTRL;
+          endcase
+        end
       end
     end else if (mode_now == NBK_PORT_MODE_LOOPBACK) begin
       if (loop_head_valid) begin
@@ -369,30 +373,26 @@ module nbk_link_tx #(
   // Packets
   always @(posedge clk) begin
     if (rst) begin
-      hold_valid_reg   <= 1'b0;
-      hold_data_reg    <= {NBK_PACKET_W{1'b0}};
-      hold_kind_reg    <= NBK_KIND_CTRL;
       packet_open_reg  <= 1'b0;
       packet_on_line_reg <= 1'b0;
+      out_of_reset_reg <= 1'b0;
       packet_count_reg <= 3'd0;
       packet_data_reg  <= {NBK_PACKET_W{1'b0}};
     end else begin
+      // The first character after a reset is IDLE, as it was with a holding register
+      out_of_reset_reg <= 1'b1;
+
       // The last data character is still on the line after the packet closes
       if (boundary) begin
         packet_on_line_reg <= pick_sop || pick_packet;
       end
 
-      if (s_pkt_valid && s_pkt_ready) begin
-        hold_valid_reg <= 1'b1;
-        hold_data_reg  <= s_pkt_data;
-        hold_kind_reg  <= s_pkt_kind;
-      end
-
+      // A packet is taken only in the cycle its start-of-packet is chosen,
+      // so the router can still move it until it is on the line
       if (boundary && pick_sop) begin
-        hold_valid_reg   <= 1'b0;
         packet_open_reg  <= 1'b1;
         packet_count_reg <= 3'd0;
-        packet_data_reg  <= hold_data_reg;
+        packet_data_reg  <= s_pkt_data;
       end
 
       if (boundary && pick_packet) begin
@@ -464,7 +464,7 @@ module nbk_link_tx #(
   end
 
   assign link_tx            = link_tx_reg;
-  assign s_pkt_ready        = !rst && !hold_valid_reg;
+  assign s_pkt_ready        = !rst && boundary && sop_open;
   assign s_sync_ready       = drop_requests || (boundary && pick_sync);
   assign s_trig_ready       = drop_requests || (boundary && pick_trig);
   assign s_reply_ready      = drop_requests || (boundary && pick_reply);
@@ -474,6 +474,6 @@ module nbk_link_tx #(
   assign probe_commit_time  = probe_commit_time_reg;
   assign pkt_sent_event     = pkt_sent_reg;
   assign kchar_sent_event   = kchar_sent_reg;
-  assign xoff_wait = hold_valid_reg && far_xoff && !packet_open_reg && !packet_on_line_reg && !test_mode;
+  assign xoff_wait = s_pkt_pending && far_xoff && !packet_open_reg && !packet_on_line_reg && !test_mode;
 
 endmodule

@@ -6,7 +6,9 @@
 // once on failover, and ends with a ROUTE write that clears hold. After the
 // release the local source is kept closed for a few cycles and then served
 // alone until it has sent a reply, so the reply to the releasing write leads.
-// A flush marker that the transmitter has not taken by the release is dropped.
+// Every failover queues a flush marker on the port it leaves, one slot per
+// port, so back-to-back failovers leave a chain of markers. A marker that the
+// transmitter has not taken by the release is dropped.
 module nbk_route_ctrl #(
     parameter integer RELEASE_GUARD_CYCLES = 6
 ) (
@@ -21,7 +23,7 @@ module nbk_route_ctrl #(
 
     input wire mark_sent,
     input wire reply_sent,
-    input wire flush_taken,
+    input wire [3:0] flush_taken,
     input wire report_taken,
 
     output wire       upstream_valid,
@@ -36,9 +38,8 @@ module nbk_route_ctrl #(
     output wire [1:0] upstream_new,
     output wire       failover_event,
 
-    output wire        flush_valid,
-    output wire [ 1:0] flush_port,
-    output wire [ 1:0] flush_new,
+    output wire [ 3:0] flush_valid,
+    output wire [ 7:0] flush_new,
     output wire        report_valid,
     output wire [ 1:0] report_port,
     output wire [15:0] report_count
@@ -62,9 +63,6 @@ module nbk_route_ctrl #(
   reg                           change_reg;
   reg     [     NBK_PORT_W-1:0] old_reg;
   reg                           failover_reg;
-  reg                           flush_reg;
-  reg     [     NBK_PORT_W-1:0] flush_port_reg;
-  reg     [     NBK_PORT_W-1:0] flush_new_reg;
   reg                           report_reg;
   reg     [     NBK_PORT_W-1:0] report_port_reg;
   reg     [NBK_ERR_COUNT_W-1:0] report_count_reg;
@@ -146,9 +144,6 @@ module nbk_route_ctrl #(
       change_reg       <= 1'b0;
       old_reg          <= {NBK_PORT_W{1'b0}};
       failover_reg     <= 1'b0;
-      flush_reg        <= 1'b0;
-      flush_port_reg   <= {NBK_PORT_W{1'b0}};
-      flush_new_reg    <= {NBK_PORT_W{1'b0}};
       report_reg       <= 1'b0;
       report_port_reg  <= {NBK_PORT_W{1'b0}};
       report_count_reg <= {NBK_ERR_COUNT_W{1'b0}};
@@ -183,16 +178,6 @@ module nbk_route_ctrl #(
         release_wait_reg <= 1'b0;
       end
 
-      // Flush marker for the old port, dropped at a reset of that port or at
-      // the release
-      if (failover) begin
-        flush_reg      <= !port_rst[port_reg];
-        flush_port_reg <= port_reg;
-        flush_new_reg  <= successor;
-      end else if (flush_taken || port_rst[flush_port_reg] || released) begin
-        flush_reg <= 1'b0;
-      end
-
       // FAILOVER report for the new port, counting failovers not yet reported
       if (failover) begin
         report_reg      <= 1'b1;
@@ -208,6 +193,34 @@ module nbk_route_ctrl #(
     end
   end
 
+  // Flush markers, one slot per old port, dropped at a reset of that port or at
+  // the release. A second failover away from a port whose marker has not
+  // started replaces it, because the newer marker follows everything the
+  // older one would have followed.
+  genvar slot;
+
+  generate
+    for (slot = 0; slot < NBK_NUM_PORTS; slot = slot + 1) begin : g_flush
+      reg                  flush_reg;
+      reg [NBK_PORT_W-1:0] flush_new_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          flush_reg     <= 1'b0;
+          flush_new_reg <= {NBK_PORT_W{1'b0}};
+        end else if (failover && (port_reg == slot)) begin
+          flush_reg     <= !port_rst[slot];
+          flush_new_reg <= successor;
+        end else if (flush_taken[slot] || port_rst[slot] || released) begin
+          flush_reg <= 1'b0;
+        end
+      end
+
+      assign flush_valid[slot] = flush_reg && !released;
+      assign flush_new[slot*NBK_PORT_W+:NBK_PORT_W] = flush_new_reg;
+    end
+  endgenerate
+
   assign upstream_valid  = valid_reg;
   assign upstream_port   = port_reg;
   assign hold_active     = hold_reg;
@@ -220,9 +233,6 @@ module nbk_route_ctrl #(
   assign upstream_old    = old_reg;
   assign upstream_new    = port_reg;
   assign failover_event  = failover_reg;
-  assign flush_valid     = flush_reg && !released;
-  assign flush_port      = flush_port_reg;
-  assign flush_new       = flush_new_reg;
   assign report_valid    = report_reg;
   assign report_port     = report_port_reg;
   assign report_count    = report_count_reg;

@@ -3,9 +3,10 @@
 // Each port queues upstream-bound packets in its data FIFO and commands in its
 // command queue. A weighted round-robin feeds the upstream port from the local
 // slot and the data FIFOs, and commands are executed or flooded downstream one
-// at a time. Packets stay in their inputs until a transmitter takes them, so a
-// packet is bound to a port only when it is handed over. Route selection, hold
-// and failover live in nbk_route_ctrl.
+// at a time. Packets stay in their inputs until a transmitter takes them, and a
+// transmitter takes a packet only as it starts it on the line, so a packet is
+// bound to a port only when it starts. Route selection, hold and failover live
+// in nbk_route_ctrl.
 module nbk_router (
     input wire clk,
     input wire rst,
@@ -28,6 +29,7 @@ module nbk_router (
 
     output wire [  3:0] m_tx_valid,
     input  wire [  3:0] m_tx_ready,
+    output wire [  3:0] m_tx_pending,
     output wire [255:0] m_tx_data,
     output wire [  7:0] m_tx_kind,
     output wire [  3:0] fc_xoff,
@@ -94,9 +96,8 @@ module nbk_router (
   wire                             hold_now;
   wire                             release_wait;
   wire                             local_open_next;
-  wire                             flush_valid;
-  wire    [        NBK_PORT_W-1:0] flush_port;
-  wire    [        NBK_PORT_W-1:0] flush_new;
+  wire    [             PORTS-1:0] flush_valid;
+  wire    [  PORTS*NBK_PORT_W-1:0] flush_new;
   wire                             report_valid;
   wire    [        NBK_PORT_W-1:0] report_port;
   wire    [   NBK_ERR_COUNT_W-1:0] report_count;
@@ -213,7 +214,7 @@ module nbk_router (
       .port_rst       (port_rst),
       .mark_sent      (local_take && local_mark_reg),
       .reply_sent     (local_take && local_is_reply),
-      .flush_taken    (take_flush != {PORTS{1'b0}}),
+      .flush_taken    (take_flush),
       .report_taken   (take_report != {PORTS{1'b0}}),
       .upstream_valid (up_valid),
       .upstream_port  (up_port),
@@ -226,7 +227,6 @@ module nbk_router (
       .upstream_new   (upstream_new),
       .failover_event (failover_event),
       .flush_valid    (flush_valid),
-      .flush_port     (flush_port),
       .flush_new      (flush_new),
       .report_valid   (report_valid),
       .report_port    (report_port),
@@ -247,9 +247,6 @@ module nbk_router (
   );
 
   // Router-built packets
-  wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] flush_header = {
-    HOP_ZERO, chip_id, NBK_SUB_FLUSH, flush_port, flush_new, {FLUSH_PAD_W{1'b0}}
-  };
   wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] report_header = {
     HOP_ZERO,
     chip_id,
@@ -260,15 +257,7 @@ module nbk_router (
     report_count,
     {REPORT_PAD_W{1'b0}}
   };
-  wire [7:0] flush_crc;
   wire [7:0] report_crc;
-
-  nbk_crc8 #(
-      .DATA_W(CRC_DATA_W)
-  ) u_flush_crc (
-      .data({NBK_KIND_CTRL, flush_header}),
-      .crc (flush_crc)
-  );
 
   nbk_crc8 #(
       .DATA_W(CRC_DATA_W)
@@ -289,7 +278,7 @@ module nbk_router (
     pick_upstream = {PORTS{1'b0}};
     pick_direct   = {PORTS{1'b0}};
     for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
-      if (flush_valid && (flush_port == port_index[NBK_PORT_W-1:0])) begin
+      if (flush_valid[port_index]) begin
         pick_flush[port_index] = 1'b1;
       end else if (report_valid && (report_port == port_index[NBK_PORT_W-1:0])) begin
         pick_report[port_index] = 1'b1;
@@ -315,6 +304,9 @@ module nbk_router (
 
   assign m_tx_valid     = take_flush | take_report | take_forward | take_upstream | take_direct;
 
+  // Packets waiting for a transmitter, counted in XOFF_TIME while the far end is at XOFF
+  assign m_tx_pending   = (pick_flush | pick_report | pick_forward | pick_upstream | pick_direct) & ~port_rst;
+
   // Granted upstream input
   always @* begin : upstream_select
     integer port_index;
@@ -333,8 +325,26 @@ module nbk_router (
   // Transmit data
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_out
-      reg [NBK_PACKET_W-1:0] out_data;
-      reg [  NBK_KIND_W-1:0] out_kind;
+      localparam [NBK_PORT_W-1:0] OLD_PORT = p;
+
+      reg  [                  NBK_PACKET_W-1:0] out_data;
+      reg  [                    NBK_KIND_W-1:0] out_kind;
+      wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] flush_header = {
+        HOP_ZERO,
+        chip_id,
+        NBK_SUB_FLUSH,
+        OLD_PORT,
+        flush_new[p*NBK_PORT_W+:NBK_PORT_W],
+        {FLUSH_PAD_W{1'b0}}
+      };
+      wire [                               7:0] flush_crc;
+
+      nbk_crc8 #(
+          .DATA_W(CRC_DATA_W)
+      ) u_flush_crc (
+          .data({NBK_KIND_CTRL, flush_header}),
+          .crc (flush_crc)
+      );
 
       always @* begin
         if (pick_flush[p]) begin

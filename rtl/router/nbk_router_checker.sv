@@ -23,7 +23,7 @@ module nbk_router_checker (
     input logic         hold_now,
     input logic         released,
     input logic         failover_now,
-    input logic         flush_valid,
+    input logic [  3:0] flush_valid,
     input logic [  3:0] take_flush,
     input logic [  3:0] take_upstream,
     input logic [  3:0] take_forward,
@@ -152,7 +152,7 @@ module nbk_router_checker (
   else $error("nbk_router: upstream packet bound to two ports");
 
   // A flush marker not taken by the release is dropped
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) released |-> take_flush == 4'h0 ##1 !flush_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) released |-> take_flush == 4'h0 ##1 flush_valid == 4'h0)
   else $error("nbk_router: flush marker kept past the release of hold");
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(grant))

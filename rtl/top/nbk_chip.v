@@ -114,6 +114,7 @@ module nbk_chip #(
 
   // Transmitters
   wire [                               PORTS-1:0] tx_pkt_ready;
+  wire [                               PORTS-1:0] tx_pkt_pending;
   wire [                               PORTS-1:0] probe_commit_valid;
   wire [                     PORTS*NBK_RES_W-1:0] probe_commit_time;
   wire [                               PORTS-1:0] pkt_sent_event;
@@ -373,6 +374,7 @@ module nbk_chip #(
           .s_pkt_ready       (tx_pkt_ready[port]),
           .s_pkt_data        (tx_pkt_data[NBK_PACKET_W*port+:NBK_PACKET_W]),
           .s_pkt_kind        (tx_pkt_kind[NBK_KIND_W*port+:NBK_KIND_W]),
+          .s_pkt_pending     (tx_pkt_pending[port]),
           .far_xoff          (rx_far_xoff[port]),
           .local_xoff        (fc_xoff[port]),
           .local_resend      (fc_resend[port]),
@@ -420,6 +422,7 @@ module nbk_chip #(
       .port_rst           (port_soft_reset),
       .m_tx_valid         (tx_pkt_valid),
       .m_tx_ready         (tx_pkt_ready),
+      .m_tx_pending       (tx_pkt_pending),
       .m_tx_data          (tx_pkt_data),
       .m_tx_kind          (tx_pkt_kind),
       .fc_xoff            (fc_xoff),
