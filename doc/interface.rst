@@ -301,7 +301,7 @@ deframing, so it never becomes part of a packet.
    * - ``d1``
      - correction[15:8]
      - age[15:8]
-     - turnaround[15:8]
+     - turnaround[15:8], bit 15 carries the replier's ``DELAY.stale``
    * - ``d2[6:0]``
      - sync sequence number
      - trigger ID
@@ -426,8 +426,8 @@ counts as late.
 Every move is counted in the port's signed 8-bit *drift counter*, +1 when
 the sampling point moves later. A move may make one bit period 3 or 5 cycles
 long. Exactly one bit is delivered per bit period. The drift counter is
-cleared by the chip reset and by the port's soft link reset and never
-otherwise. Only moves made while the receiver is locked are
+cleared by the chip reset and by the port's soft link reset, and is set only
+by a probe of a stale port (see `Probes and link delay`_). Only moves made while the receiver is locked are
 counted, so the settling after reset or after loss of lock is part of the
 first placement. The counter wraps modulo 256.
 
@@ -821,7 +821,10 @@ seven bits of its own receiver's drift counter latched at the PROBE's
 arrival edge. The prober takes:
 
 * ``rtt`` = reply arrival edge - probe commit edge,
-* ``ta`` = the turnaround field,
+* ``ta`` = the turnaround field bits [14:0] (a turnaround is always below
+  ``2^15``),
+* ``fs`` = turnaround field bit 15, set when the far end's port was stale at
+  the PROBE's arrival edge,
 * ``far`` = the drift field, sign-extended from 7 bits,
 * ``own`` = its own drift counter on port *p* at the reply's arrival edge,
 * ``sum = rtt - ta - far - own``, 16 bits,
@@ -829,11 +832,56 @@ arrival edge. The prober takes:
 
 The *effective delay* of the port at any edge is ``delay`` plus the port's
 drift counter at that edge. A picker move on either end after the probe is
-then followed exactly, and so is a move between a probe and a sync. The
-method assumes the two directions of a link had equal delay when their
-receivers were last reset; an odd sum flags a link where this does not
-hold. After a soft link reset of either end, both ends must be reset and the
-link probed again.
+then followed exactly, and so is a move between a probe and a sync. This
+needs both drift counters to count from a moment when the two directions of
+the link had equal delay. After the chip reset that moment is the reset.
+
+A receiver that loses lock does not count the placement it settles on when
+it locks again, and a soft link reset clears its counter, so the common
+starting point is lost. The port is then *stale* (``DELAY.stale``). It
+becomes stale when the port goes down, that is at a loss of lock or at the
+start of a soft link reset of this end, and stays stale through the relock
+until a PROBE_REPLY is taken on it. The chip reset leaves every port not
+stale. A stale port answers a PROBE as usual, with bit 15 of the turnaround
+set.
+
+One probe from each stale end restores exact alignment. The reply is used as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - own port
+     - far end (``fs``)
+     - result
+   * - not stale
+     - not stale
+     - ``delay`` from ``sum`` as above
+   * - stale
+     - not stale
+     - the own drift counter is set to ``far`` at the reply's arrival edge,
+       and ``delay = (rtt - ta - 2 far) >> 1``
+   * - stale, or no delay yet
+     - stale
+     - ``delay = (rtt - ta - 2 own) >> 1``, the drift counter is kept
+   * - not stale, with a delay
+     - stale
+     - ``DELAY`` is kept
+
+In the second and third rows ``asym`` is bit 0 of ``rtt - ta``, and the
+result is exact when the two directions have equal delay at the probe. In
+every row the port is not stale afterwards and the probe is complete. For
+example, let a link of delay 6 each way have both drift counters at 1 and
+``DELAY`` 5. The near receiver loses lock, and the line grows by 2 both ways
+while it is unlocked. The far picker follows to 3, and the near receiver
+locks again with its counter still at 1. Its effective delay reads 6, while
+the line is 8. A probe from the near end gives ``rtt - ta`` = 16, sets its
+counter to 3 and ``DELAY`` to 5, so the effective delay is 8 again and both
+counters count from the same moment.
+
+Only the end whose port was stale needs to probe. The other end's delay is
+still exact, and its probes leave it alone while the far end is stale.
 
 A probe is outstanding for 4,096 cycles from its commit or until its reply
 arrives, and a reply is taken only while its probe is outstanding. A new
@@ -963,17 +1011,38 @@ Hold and ordered route change
 
 Writing ``ROUTE.hold`` = 1 makes the chip stop sending upstream after the
 reply to that write, which is its last packet on the current upstream port.
-A packet that had already been handed to the transmitter also finishes on the
-old port.
+A packet that had already started on the line also finishes on the old port.
 The chip keeps taking packets into its FIFOs, under flow control, and keeps
-executing commands, whose replies wait. The controller then knows that every
-earlier packet through the chip has arrived. It writes ``ROUTE`` with the
-new failover mask and ``hold`` = 0 in one write, and the reply to that write
-is the first packet on the new upstream port.
+taking commands. The controller then knows that every earlier packet through
+the chip has arrived. It writes ``ROUTE`` with the new failover mask and
+``hold`` = 0 in one write, and the reply to that write is the first packet on
+the new upstream port.
 
-While a chip is held, the controller sends it no command and no broadcast
-other than the ``ROUTE`` write that releases it, because replies wait during
-hold and a full reply path would stall the command queue.
+A command is *held* when the chip takes it while ``ROUTE.hold`` is 1 or
+``STATUS.hold`` is 1, up to and including the *releasing write*, the held
+``ROUTE`` write with ``hold`` = 0. Commands after the releasing write are not
+held. Held commands are handled in order as follows.
+
+* The releasing write is always taken and executed. Its reply leaves after
+  every reply of a command taken before the hold began and before every reply
+  of a held command.
+* Any other held command is executed if fewer than four replies of held
+  commands are waiting in the chip, and its reply waits until the reply of
+  the releasing write has left. Replies of an earlier hold that have not left
+  yet count among the four.
+* Otherwise it is refused: it is not executed, gets no reply and is counted
+  in ``HOLD_REFUSED``. A refused write changes nothing and starts no action.
+* A held ``ROUTE`` write with ``hold`` = 1 does not mark its reply, so it
+  does not start a new hold when its reply leaves.
+
+The chip never stops taking commands while it is held, so the controller
+cannot wedge it with commands. For example, after a hold write the
+controller sends seven reads and then the releasing write. The first four
+reads are executed, the other three are refused, and the new port carries
+the release reply, then the four read replies. ``HOLD_REFUSED`` then reads 3
+more than before. If a failover puts the chip into hold again before the
+reply of a releasing write has left the configuration unit, a later
+releasing write replaces that reply, which is then never sent.
 
 The controller's procedure for an ordered route change of chip *C*:
 
@@ -1298,6 +1367,11 @@ the increment is not lost.
      - RO
      - 0
      - Δ of the last sync
+   * - 38
+     - HOLD_REFUSED
+     - RO
+     - 0
+     - held commands refused (see `Hold and ordered route change`_)
 
 Per-port registers sit at ``40 + 16p + i``:
 
@@ -1344,11 +1418,12 @@ Per-port registers sit at ``40 + 16p + i``:
    * - 8
      - DELAY
      - RO
-     - [15:0] probed delay, [16] asym, [17] valid (a reply was taken)
+     - [15:0] probed delay, [16] asym, [17] valid (a reply was taken),
+       [18] stale (the port went down since its last probe)
    * - 9
      - DRIFT
      - RO
-     - [7:0] drift counter, signed
+     - [7:0] drift counter, signed, as set by a probe of a stale port
    * - A
      - FIFO_OVERFLOW
      - RO
@@ -1436,6 +1511,13 @@ Meeting requests
      - the lower-numbered port's copy is taken, the other is a duplicate
    * - a PROBE arriving while a reply is pending
      - the reply answers the newer probe
+   * - a held command while four replies of held commands wait
+     - refused and counted in ``HOLD_REFUSED``, unless it is the releasing
+       write
+   * - the releasing write and replies of held commands
+     - the release reply leaves first
+   * - a PROBE_REPLY from a stale far end on a port with a good delay
+     - ``DELAY`` is kept
    * - a trigger whose age is exactly L
      - accepted
    * - a reply and a hit ready for the upstream port together

@@ -52,6 +52,7 @@
 #define NBK_REG_SYNC_COUNT 0x35u
 #define NBK_REG_STALE 0x36u
 #define NBK_REG_LAST_DELTA 0x37u
+#define NBK_REG_HOLD_REFUSED 0x38u
 
 /* Trim registers, 8 channels of 4 bits each */
 #define NBK_REG_TRIM(channel) (NBK_REG_TRIM_BASE + ((channel) >> 3))
@@ -77,6 +78,14 @@
 #define NBK_PREG_ABORT 0xDu
 #define NBK_PREG_FIFO_LEVEL 0xEu
 #define NBK_PREG_KCHAR_OUT 0xFu
+
+/* DELAY fields */
+#define NBK_DELAY_ASYM 16u
+#define NBK_DELAY_VALID 17u
+#define NBK_DELAY_STALE 18u
+#define NBK_DELAY_ASYM_MASK 0x00010000u
+#define NBK_DELAY_VALID_MASK 0x00020000u
+#define NBK_DELAY_STALE_MASK 0x00040000u
 
 /* Reset values */
 #define NBK_ID_CODE_VALUE 0x4E424B01u

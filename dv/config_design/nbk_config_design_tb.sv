@@ -34,6 +34,8 @@ module nbk_config_design_tb;
   localparam byte unsigned ADDR_CH_HITS = 8'h29;
   localparam byte unsigned ADDR_BUF_DROPS = 8'h30;
   localparam byte unsigned ADDR_LAST_DELTA = 8'h37;
+  localparam byte unsigned ADDR_HOLD_REFUSED = 8'h38;
+  localparam byte unsigned ADDR_SCRATCH = 8'h1F;
   localparam byte unsigned ADDR_PORT_BASE = 8'h40;
 
   // Design figures that the specification does not give yet. A command
@@ -46,6 +48,7 @@ module nbk_config_design_tb;
   localparam int CHANNEL_COUNTER_MAX = 32'h0000_FFFF;
   localparam int LINK_RESET_DELAY = 4096;
   localparam int LINK_RESET_CYCLES = 64;
+  localparam int HELD_REPLIES = 4;
 
   // Test control
   longint unsigned cycle = 0;
@@ -119,6 +122,7 @@ module nbk_config_design_tb;
   logic [3:0] port_events[13];  // per-port counter inputs in register order, xoff_wait at 7
   logic [71:0] port_delay = '0;
   logic [31:0] port_drift = '0;
+  logic [3:0] port_stale = '0;
   logic [15:0] fifo_level = '0;
   logic [11:0] cmdq_level = '0;
 
@@ -207,6 +211,7 @@ module nbk_config_design_tb;
       .xoff_wait          (port_events[7]),
       .port_delay         (port_delay),
       .port_drift         (port_drift),
+      .port_stale         (port_stale),
       .fifo_overflow_event(port_events[8]),
       .hop_kill_event     (port_events[9]),
       .lock_lost_event    (port_events[10]),
@@ -293,7 +298,7 @@ module nbk_config_design_tb;
       8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h25, 8'h26, 8'h27: ;
       8'h28: mask = 32'h3F;
       8'h29, 8'h2A, 8'h2B, 8'h2C: access = ACCESS_RO;
-      8'h30, 8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37: access = ACCESS_RO;
+      8'h30, 8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38: access = ACCESS_RO;
       default: access = (addr >= 8'h40 && addr <= 8'h7F) ? ACCESS_RO : ACCESS_NONE;
     endcase
     if (access != ACCESS_RW) mask = 0;
@@ -315,6 +320,13 @@ module nbk_config_design_tb;
   bit                    expect_probe_all;
   bit                    expect_clear;
 
+  // Hold: refusals, the releasing write and the replies held back
+  int unsigned           model_refused;
+  bit                    model_released;
+  bit                    model_held_prev;
+  int                    held_period;
+  longint unsigned       replace_due;
+
   // Action pulses of the commands executed in the last cycles, newest first
   typedef struct packed {
     bit route_write;
@@ -330,6 +342,9 @@ module nbk_config_design_tb;
     bit [1:0] port;
     bit hold_mark;
     bit [3:0] link_reset;
+    bit held;
+    int period;
+    bit releasing;
   } reply_t;
   reply_t expected_replies[$];
 
@@ -338,10 +353,13 @@ module nbk_config_design_tb;
     byte unsigned addr;
     int unsigned data;
     bit [1:0] port;
+    bit held;
+    bit refused;
   } command_t;
   command_t        command_queue      [$];
 
   bit              random_ready = 0;
+  bit              block_ready = 0;
   bit              random_events = 0;
   int unsigned     event_percent = 30;
   longint unsigned replies_seen = 0;
@@ -380,6 +398,7 @@ module nbk_config_design_tb;
       ADDR_STATUS: value = {24'd0, model_failover_seen, hold_active, epoch, port_locked};
       ADDR_TIME: value = now;
       ADDR_LAST_DELTA: value = last_delta;
+      ADDR_HOLD_REFUSED: value = model_refused;
       default: ;
     endcase
     if (addr >= ADDR_CH_HITS && addr <= ADDR_CH_HITS + 3) begin
@@ -390,7 +409,7 @@ module nbk_config_design_tb;
       port  = (addr - ADDR_PORT_BASE) / 16;
       index = (addr - ADDR_PORT_BASE) % 16;
       case (index)
-        8:       value = 32'(port_delay[18*port+:18]);
+        8:       value = {13'd0, port_stale[port], port_delay[18*port+:18]};
         9:       value = 32'(port_drift[8*port+:8]);
         14:      value = {25'd0, cmdq_level[3*port+:3], fifo_level[4*port+:4]};
         default: value = port_count[port][index];
@@ -411,6 +430,10 @@ module nbk_config_design_tb;
     model_read(command.addr, value, error);
     reply.hold_mark  = 0;
     reply.link_reset = 0;
+    reply.held       = command.held;
+    reply.period     = held_period;
+    reply.releasing  = command.held && command.write && command.addr == ADDR_ROUTE &&
+        !command.data[8];
     reply.port       = command.port;
     reply.port_valid = !upstream_valid;
     if (command.write) begin
@@ -421,7 +444,7 @@ module nbk_config_design_tb;
           next_reg[command.addr] = value;
           if (command.addr == ADDR_ROUTE) begin
             value           = value | (32'(upstream_port) << 12) | (32'(upstream_valid) << 14);
-            reply.hold_mark = command.data[8];
+            reply.hold_mark = command.data[8] && !command.held;
             if (command.data[3:0] != 0) reply.port_valid = 0;
           end
         end
@@ -437,8 +460,28 @@ module nbk_config_design_tb;
       if (command.addr == ADDR_ROUTE) planned_pulses[0].route_write = 1;
     end
     reply.payload = {command.addr, value, error};
-    expected_replies.push_back(reply);
+
+    // The release reply goes ahead of the replies held in this hold
+    if (reply.releasing) begin
+      int position = expected_replies.size();
+      foreach (expected_replies[i]) begin
+        if (position == expected_replies.size() && expected_replies[i].held &&
+            !expected_replies[i].releasing && expected_replies[i].period == held_period) begin
+          position = i;
+        end
+      end
+      expected_replies.insert(position, reply);
+      replace_due = cycle + 1;
+    end else begin
+      expected_replies.push_back(reply);
+    end
   endtask
+
+  function automatic int held_waiting();
+    int count = 0;
+    foreach (expected_replies[i]) if (expected_replies[i].held && !expected_replies[i].releasing) count++;
+    return count;
+  endfunction
 
   // Commands taken and not yet executed, with their execute cycles
   command_t              in_flight    [  $];
@@ -455,30 +498,55 @@ module nbk_config_design_tb;
       cycle <= 0;
     end else begin
       bit clear_now;
+      bit held_now;
+      bit released_next;
+      bit refused_now;
       clear_now = 0;
+      refused_now = 0;
       next_reg  = model_reg;
 
       for (int i = PULSE_DELAY - 1; i > 0; i--) planned_pulses[i] = planned_pulses[i-1];
       planned_pulses[0] = '0;
 
+      // Held state of this cycle, and the refusal decided the cycle after the take
+      held_now = model_reg[ADDR_ROUTE][8] || (hold_active && !model_released);
+      if (held_now && !model_held_prev) held_period++;
+      model_held_prev = held_now;
+      if (in_flight.size() != 0 && in_flight_due[0] == cycle + 1) begin
+        in_flight[0].refused = in_flight[0].held && held_waiting() == HELD_REPLIES &&
+            !(in_flight[0].write && in_flight[0].addr == ADDR_ROUTE && !in_flight[0].data[8]);
+      end
+
       // Command taken in this cycle
       if (s_cmd_valid && s_cmd_ready) begin
         command_t taken;
-        taken.write = s_cmd_data[48];
-        taken.addr  = s_cmd_data[47:40];
-        taken.data  = s_cmd_data[39:8];
-        taken.port  = s_cmd_port;
+        taken.write   = s_cmd_data[48];
+        taken.addr    = s_cmd_data[47:40];
+        taken.data    = s_cmd_data[39:8];
+        taken.port    = s_cmd_port;
+        taken.held    = held_now;
+        taken.refused = 0;
         in_flight.push_back(taken);
         in_flight_due.push_back(cycle + EXECUTE_DELAY);
       end
 
       // Command executed in this cycle
       live = 0;
+      released_next = model_released && hold_active;
       if (in_flight.size() != 0 && in_flight_due[0] == cycle) begin
         live         = 1;
         live_command = in_flight.pop_front();
         void'(in_flight_due.pop_front());
-        model_execute(live_command, next_reg, clear_now);
+        if (live_command.refused) begin
+          refused_now = 1;
+          live = 0;
+        end else begin
+          model_execute(live_command, next_reg, clear_now);
+          if (live_command.held && live_command.write &&
+              live_command.addr == ADDR_ROUTE && !live_command.data[8]) begin
+            released_next = 1;
+          end
+        end
       end
       planned_pulses[0].clear = clear_now;
 
@@ -529,6 +597,8 @@ module nbk_config_design_tb;
                                              ch_late_done_event[c], CHANNEL_COUNTER_MAX);
       end
       model_failover_seen = (model_failover_seen && !clear_now) || failover_event;
+      model_refused = saturating_add(clear_now ? 0 : model_refused, refused_now, '1);
+      model_released = released_next;
 
       // Replies leaving in this cycle
       if (m_reply_valid && m_reply_ready) begin
@@ -549,6 +619,18 @@ module nbk_config_design_tb;
                       m_reply_hold_mark, expected.hold_mark);
           for (int p = 0; p < 4; p++) begin
             if (expected.link_reset[p]) link_pending[p] = cycle + LINK_RESET_DELAY;
+          end
+        end
+      end
+
+      // A release reply still waiting when a newer one arrives is replaced
+      if (replace_due == cycle) begin
+        automatic int newest = -1;
+        foreach (expected_replies[i]) if (expected_replies[i].releasing) newest = i;
+        foreach (expected_replies[i]) begin
+          if (expected_replies[i].releasing && i != newest) begin
+            expected_replies.delete(i);
+            break;
           end
         end
       end
@@ -618,7 +700,7 @@ module nbk_config_design_tb;
   always @(negedge clk) begin
     if (!rst) begin
       now           <= now + 1;
-      m_reply_ready <= random_ready ? ($urandom_range(99) < 60) : 1'b1;
+      m_reply_ready <= block_ready ? 1'b0 : random_ready ? ($urandom_range(99) < 60) : 1'b1;
       if (random_events) begin
         for (int c = 0; c < 64; c++) begin
           ch_hit_event[c]       <= ($urandom_range(99) < event_percent);
@@ -634,6 +716,7 @@ module nbk_config_design_tb;
         if ($urandom_range(99) < 10) begin
           port_delay  <= {$urandom, $urandom, $urandom};
           port_drift  <= $urandom;
+          port_stale  <= $urandom;
           fifo_level  <= $urandom;
           cmdq_level  <= $urandom;
           last_delta  <= $urandom;
@@ -985,6 +1068,116 @@ module nbk_config_design_tb;
     drain();
   endtask
 
+  // The router's hold, as nbk_route_ctrl drives it: it rises when the hold
+  // reply leaves and falls two cycles after the route_write pulse of a
+  // releasing write
+  bit router_model = 0;
+  bit hold_pending = 0;
+  always @(negedge clk) begin
+    if (router_model) begin
+      if (m_reply_valid && m_reply_ready && m_reply_hold_mark) hold_pending = 1;
+      if (hold_pending && !m_reply_valid) begin
+        hold_active  <= 1'b1;
+        hold_pending = 0;
+      end
+      if (route_write && !cfg_hold) begin
+        repeat (2) @(negedge clk);
+        hold_active <= 1'b0;
+      end
+    end
+  end
+
+  // Commands sent while held, more than the chip keeps replies for, then
+  // the releasing write. Every command must be taken, the release reply must
+  // come first, then the replies of the first HELD_REPLIES held commands in
+  // order, and the rest must be refused, counted and without effect.
+  task automatic hold_round(input string what, input int held_commands, input int earlier,
+                            input int already_held = 0);
+    longint unsigned replies_before;
+    int unsigned scratch_before;
+    int          cycles;
+    int          total;
+    int          kept;
+    total = held_commands + already_held;
+    kept  = (total < HELD_REPLIES) ? total : HELD_REPLIES;
+    replies_before = replies_seen;
+    scratch_before = model_reg[ADDR_SCRATCH];
+    for (int i = 0; i < held_commands; i++) begin
+      case (i % 4)
+        0: send(0, ADDR_SCRATCH, 0);
+        1: send(1, ADDR_SCRATCH, $urandom);
+        2: send(1, ADDR_ACTION, 32'h1 << (i % 4));
+        default: send(0, ADDR_CHIP_ID, 0);
+      endcase
+    end
+    cycles = 0;
+    while ((command_queue.size() != 0 || s_cmd_valid || in_flight.size() != 0) && cycles < 500) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check_equal({what, ": held commands all taken"}, command_queue.size() + in_flight.size(), 0);
+    repeat (50) @(negedge clk);
+    check_equal({what, ": replies sent while held"}, replies_seen, replies_before);
+    check_equal({what, ": held replies waiting in the model"}, held_waiting(),
+                kept);
+
+    // The releasing write, then the counter and SCRATCH
+    block_ready = 0;
+    send(1, ADDR_ROUTE, 32'h001);
+    send(0, ADDR_HOLD_REFUSED, 0);
+    send(0, ADDR_SCRATCH, 0);
+    drain();
+    check_equal({what, ": replies after the release"}, replies_seen - replies_before,
+                earlier + 1 + kept - already_held + 2 + already_held);
+    check_equal({what, ": refusals counted"}, model_refused,
+                total - kept);
+    if (total <= 1) check_equal({what, ": SCRATCH"}, model_reg[ADDR_SCRATCH], scratch_before);
+  endtask
+
+  task automatic test_hold();
+    drain();
+    send(1, ADDR_ACTION, 32'h10);
+    drain();
+    upstream_valid <= 1'b1;
+    upstream_port  <= 2'd0;
+    router_model = 1;
+
+    // Hold set by a ROUTE write, replies always taken
+    send(1, ADDR_ROUTE, 32'h101);
+    drain();
+    while (!hold_active) @(negedge clk);
+    hold_round("hold by write", 9, 0);
+    while (hold_active) @(negedge clk);
+
+    // Within the limit nothing is refused
+    send(1, ADDR_ACTION, 32'h10);
+    send(1, ADDR_ROUTE, 32'h101);
+    drain();
+    while (!hold_active) @(negedge clk);
+    hold_round("hold within the limit", 3, 0);
+    while (hold_active) @(negedge clk);
+
+    // Hold by failover with the reply path stalled: the two replies from
+    // before the hold leave ahead of the release reply. A third command
+    // waits for room and is taken once the chip holds, so it is held.
+    send(1, ADDR_ACTION, 32'h10);
+    drain();
+    block_ready = 1;
+    send(0, ADDR_SCRATCH, 0);
+    send(0, ADDR_CHIP_ID, 0);
+    send(0, ADDR_TIME, 0);
+    repeat (40) @(negedge clk);
+    check_equal("third command waits for room", command_queue.size() + s_cmd_valid, 1);
+    hold_active <= 1'b1;
+    @(negedge clk);
+    hold_round("hold by failover", 7, 2, 1);
+    while (hold_active) @(negedge clk);
+
+    router_model = 0;
+    upstream_valid <= 1'b0;
+    @(negedge clk);
+  endtask
+
   nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) u_watchdog (.clk(clk));
 
   initial begin
@@ -1006,6 +1199,11 @@ module nbk_config_design_tb;
       link_until[p]   = 0;
     end
     model_failover_seen       = 0;
+    model_refused             = 0;
+    model_released            = 0;
+    model_held_prev           = 0;
+    held_period               = 0;
+    replace_due               = 0;
     model_upstream_valid_prev = 0;
     model_test_left           = 0;
     foreach (chip_count[i]) chip_count[i] = 0;
@@ -1016,6 +1214,14 @@ module nbk_config_design_tb;
     @(negedge clk);
     rst <= 1'b0;
     @(negedge clk);
+
+    if (test_name == "hold") begin
+      test_hold();
+      repeat (10) @(negedge clk);
+      check_equal("replies outstanding at the end", expected_replies.size(), 0);
+      $display("test %s: %0d replies checked", test_name, replies_seen);
+      nbk_tb_pkg::tb_finish();
+    end
 
     test_reset_values();
     test_read_write();

@@ -5,3 +5,7 @@ BENCH_config_design_TOP := nbk_config_design_tb
 TESTS += config_design_smoke
 TEST_config_design_smoke_BENCH := config_design
 TEST_config_design_smoke_ARGS := +seed=1 +test=smoke +timeout=400000
+
+TESTS += config_design_hold
+TEST_config_design_hold_BENCH := config_design
+TEST_config_design_hold_ARGS := +seed=3 +test=hold +timeout=200000

@@ -292,6 +292,7 @@ module nbk_review_route_tb;
       .pkt_sent_event(pkt_sent),
       .xoff_wait(4'd0),
       .port_delay(72'd0),
+      .port_stale(4'd0),
       .port_drift(32'd0),
       .fifo_overflow_event(fifo_overflow_event),
       .hop_kill_event(hop_kill_event),

@@ -61,6 +61,8 @@ module nbk_timing_design_tb;
   logic [        31:0] m_trig_time;
   logic [        15:0] m_trig_age;
   logic [PORTS*18-1:0] port_delay;
+  logic [   PORTS-1:0] port_stale;
+  logic [ PORTS*8-1:0] drift_status;
   logic [        31:0] last_delta;
   logic                sync_count_event;
   logic [   PORTS-1:0] kg_valid = '0;
@@ -71,6 +73,7 @@ module nbk_timing_design_tb;
   logic [ PORTS*8-1:0] kg_drift = '0;
   logic [ PORTS*8-1:0] port_drift = '0;
   logic [   PORTS-1:0] port_up = '0;
+  logic [   PORTS-1:0] port_reset = '0;
   logic [   PORTS-1:0] probe_commit_valid = '0;
   logic [PORTS*16-1:0] probe_commit_time = '0;
   logic [   PORTS-1:0] failover_mask = '0;
@@ -120,6 +123,7 @@ module nbk_timing_design_tb;
   int far_drift [PORTS];  // far receiver's drift counter
   int own_drift [PORTS];  // our receiver's drift counter
   bit far_alive [PORTS];
+  bit far_stale [PORTS];
   bit hold_reply[PORTS];
 
   // Receiver reports waiting for their cycle
@@ -303,7 +307,8 @@ module nbk_timing_design_tb;
     int            at = arrival + FIELD_LATENCY;
     bit     [15:0] sum;
     delay_t        d;
-    report(port, KG_REPLY, 16'(turnaround), 7'(far_drift[port]), arrival, own_drift[port], at);
+    report(port, KG_REPLY, 16'(turnaround) | (far_stale[port] ? 16'h8000 : 16'h0000),
+           7'(far_drift[port]), arrival, own_drift[port], at);
     sum = res_at(arrival) - res_at(commit) - 16'(turnaround) - 16'($signed(7'(far_drift[port]))) -
         16'(own_drift[port]);
     d.at = at + DELAY_LATENCY;
@@ -447,8 +452,10 @@ module nbk_timing_design_tb;
       model_epoch++;
       sync_count++;
       `NBK_CHECK_EQ(m_smark_seq, load.seq, "sync marker sequence number");
-      `NBK_CHECK_EQ(sync_delta, model_delta, "sync delta");
-      `NBK_CHECK_EQ(m_smark_delta, model_delta, "sync marker delta");
+      if (checking) begin
+        `NBK_CHECK_EQ(sync_delta, model_delta, "sync delta");
+        `NBK_CHECK_EQ(m_smark_delta, model_delta, "sync marker delta");
+      end
       `NBK_CHECK_EQ(m_smark_epoch, model_epoch, "sync marker epoch");
     end else begin
       model_now = previous + 1;
@@ -575,6 +582,107 @@ module nbk_timing_design_tb;
     probe_request[port] <= 1'b1;
     @(negedge clk);
     probe_request[port] <= 1'b0;
+  endtask
+
+  function automatic int effective_delay(int port);
+    return int'($signed(port_delay[port*18+:16])) + int'($signed(drift_status[port*8+:8]));
+  endfunction
+
+  task automatic set_own_drift(int port, int value);
+    own_drift[port] = value;
+    port_drift[port*8+:8] <= 8'(value);
+  endtask
+
+  task automatic sync_and_check(string what, bit [6:0] seq);
+    sync_commit     = cycle + 10;
+    sync_correction = 0;
+    send_sync(0, sync_commit, sync_correction, seq, 1'b1);
+    wait_quiet();
+    `NBK_CHECK_EQ(now, far_time(cycle), {what, ": tile time equals the sender's count"});
+  endtask
+
+  // Relock and soft link reset of our end: the port is stale until one probe,
+  // after which the delay and drift match the line again. Measured delays
+  // are link_delay + own_drift inward and link_delay + link_skew + far_drift
+  // outward, and the line is the same both ways.
+  task automatic test_stale();
+    checking      = 1'b0;
+    failover_mask <= 4'b0001;
+    command_mask  <= 4'b0000;
+    port_up       <= 4'b0001;
+    link_delay = '{5, 3, 3, 3};
+    link_skew  = '{0, 0, 0, 0};
+    far_drift  = '{1, 0, 0, 0};
+    far_alive  = '{1, 0, 0, 0};
+    set_own_drift(0, 1);
+    cycles(20);
+    `NBK_CHECK_EQ(port_stale[0], 1'b0, "not stale after reset");
+    pulse_probe(0);
+    wait_quiet();
+    `NBK_CHECK_EQ(port_delay[17:0], {1'b1, 1'b0, 16'd5}, "first probe");
+    `NBK_CHECK_EQ(effective_delay(0), 6, "effective delay after the first probe");
+
+    // Lock lost, the line grows by two both ways, the far picker follows and
+    // ours restarts with its count unchanged
+    port_up[0] <= 1'b0;
+    cycles(5);
+    `NBK_CHECK_EQ(port_stale[0], 1'b1, "stale after the lock loss");
+    link_delay[0] = 7;
+    link_skew[0]  = -2;
+    far_drift[0]  = 3;
+    port_up[0] <= 1'b1;
+    cycles(20);
+    `NBK_CHECK_EQ(port_stale[0], 1'b1, "stale after the relock");
+    `NBK_CHECK(effective_delay(0) != 8, "delay wrong before the new probe");
+
+    // A PROBE from the far end is answered with the stale flag
+    send_probe(0, cycle);
+    replies[0].push_back('{res_at(cycle + link_delay[0] + own_drift[0]) - 16'h8000, 7'(own_drift[0])});
+    wait_quiet();
+
+    pulse_probe(0);
+    wait_quiet();
+    `NBK_CHECK_EQ(port_stale[0], 1'b0, "not stale after the probe");
+    `NBK_CHECK_EQ(drift_status[7:0], 8'(far_drift[0]), "drift taken from the far end");
+    `NBK_CHECK_EQ(effective_delay(0), link_delay[0] + own_drift[0],
+                  "effective delay after relock and one probe");
+    `NBK_CHECK_EQ(port_delay[16], 1'b0, "asym after relock and one probe");
+    sync_and_check("after relock and one probe", 7'd5);
+
+    // Our picker moves once more afterwards and is followed
+    set_own_drift(0, 2);
+    cycles(5);
+    `NBK_CHECK_EQ(effective_delay(0), link_delay[0] + own_drift[0], "effective delay after a move");
+    sync_and_check("after a move", 7'd6);
+
+    // Soft link reset of our end clears our count and the offset
+    port_reset[0] <= 1'b1;
+    port_up[0]    <= 1'b0;
+    set_own_drift(0, 0);
+    cycles(64);
+    port_reset[0] <= 1'b0;
+    `NBK_CHECK_EQ(port_stale[0], 1'b1, "stale after a soft link reset");
+    `NBK_CHECK_EQ(drift_status[7:0], 8'd0, "drift cleared by the soft link reset");
+    link_delay[0] = 9;
+    link_skew[0]  = -4;
+    far_drift[0]  = 4;
+    port_up[0] <= 1'b1;
+    cycles(20);
+    pulse_probe(0);
+    wait_quiet();
+    `NBK_CHECK_EQ(port_stale[0], 1'b0, "not stale after the probe");
+    `NBK_CHECK_EQ(effective_delay(0), link_delay[0] + own_drift[0],
+                  "effective delay after a soft link reset and one probe");
+    sync_and_check("after a soft link reset and one probe", 7'd7);
+
+    // A reply from a stale far end leaves a good delay alone
+    far_stale[0] = 1'b1;
+    link_skew[0] = 0;
+    pulse_probe(0);
+    wait_quiet();
+    `NBK_CHECK_EQ(effective_delay(0), link_delay[0] + own_drift[0],
+                  "effective delay kept on a stale far end's reply");
+    far_stale[0] = 1'b0;
   endtask
 
   // Main directed sequence
@@ -807,6 +915,7 @@ module nbk_timing_design_tb;
     case (name)
       "basic":  test_basic();
       "marker": test_marker();
+      "stale":  test_stale();
       default:  `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
 

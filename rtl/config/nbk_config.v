@@ -7,10 +7,14 @@
 // The status blocks register the clear and the read select once more near
 // their counters, which is why a command waits a cycle before it executes,
 // and their read data comes back registered in cycle n + 3. The reply enters
-// a two-entry queue toward the packet builder at the end of cycle n + 3, and
+// the reply queue toward the packet builder at the end of cycle n + 3, and
 // the action pulses are asserted in cycle n + 4, the first cycle the reply
 // can leave. Only one command is in flight, so the next one is taken from
 // cycle n + 4 on while the queue has room.
+//
+// While the chip is held, replies of commands taken in that time wait here,
+// up to four, and later commands are refused and counted. The releasing ROUTE
+// write is always taken, and its reply jumps ahead of those held replies.
 module nbk_config #(
     parameter integer NUM_CHANNELS = 64
 ) (
@@ -108,6 +112,7 @@ module nbk_config #(
     input wire [ 3:0] pkt_sent_event,
     input wire [ 3:0] xoff_wait,
     input wire [71:0] port_delay,
+    input wire [ 3:0] port_stale,
     input wire [31:0] port_drift,
     input wire [ 3:0] fifo_overflow_event,
     input wire [ 3:0] hop_kill_event,
@@ -127,8 +132,14 @@ module nbk_config #(
   localparam integer REPLY_DATA_LO = NBK_REPLY_DATA_LO - PAYLOAD_LO;
   localparam integer REPLY_ERROR = NBK_REPLY_ERROR - PAYLOAD_LO;
   localparam integer REPLY_DEPTH = 2;
+  localparam integer HELD_REPLIES = 4;
+  localparam integer QUEUE_DEPTH = REPLY_DEPTH + HELD_REPLIES;
   localparam integer REPLY_ENTRY_W = NBK_NUM_PORTS + 1 + 1 + NBK_PORT_W + REPLY_PAYLOAD_W;
-  localparam integer REPLY_COUNT_W = $clog2(REPLY_DEPTH + 1);
+  localparam integer QUEUE_ENTRY_W = REPLY_ENTRY_W + 1;
+  localparam integer REPLY_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [REPLY_COUNT_W-1:0] NORMAL_LIMIT = REPLY_DEPTH[REPLY_COUNT_W-1:0];
+  localparam [REPLY_COUNT_W-1:0] HELD_LIMIT = HELD_REPLIES[REPLY_COUNT_W-1:0];
+  localparam [REPLY_COUNT_W-1:0] COUNT_ONE = 1;
 
   // Register fields
   localparam integer MODE_READOUT_LO = 0;
@@ -266,12 +277,32 @@ module nbk_config #(
   reg [NBK_ADDR_W-1:0] command_addr_reg;
   reg [NBK_REG_W-1:0] command_wdata_reg;
   reg [NBK_PORT_W-1:0] command_port_reg;
+  reg command_held_reg;
   reg idle_reg;
+  // The queue's own ready is only read by its checker, the counts decide
+  // verilator lint_off UNUSEDSIGNAL
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
   wire reply_room;
+`pragma diagnostic pop
+  // verilator lint_on UNUSEDSIGNAL
   wire cmd_fire = s_cmd_valid && s_cmd_ready;
 
+  // Hold bookkeeping. A command is held when it is taken while ROUTE.hold
+  // is set or the router holds, until the releasing write has executed.
+  reg released_reg;
+  reg [REPLY_COUNT_W-1:0] held_count_reg;
+  reg [REPLY_COUNT_W-1:0] base_reg;
+  reg release_valid_reg;
+  reg [REPLY_ENTRY_W-1:0] release_entry_reg;
+  reg [REPLY_COUNT_W-1:0] release_ahead_reg;
+  wire held_now = hold_reg || (hold_active && !released_reg);
+  wire command_release = command_held_reg && command_write_reg &&
+      (command_addr_reg == NBK_REG_ROUTE) && !command_wdata_reg[ROUTE_HOLD];
+  wire command_refuse = command_held_reg && !command_release && (held_count_reg == HELD_LIMIT);
+
   // Strobes for the status blocks, which register them again
-  wire clear_request = command_valid_reg && command_write_reg &&
+  wire clear_request = command_valid_reg && command_write_reg && !command_refuse &&
       (command_addr_reg == NBK_REG_ACTION) && command_wdata_reg[ACTION_CLEAR];
   wire [PORT_INDEX_W-1:0] port_read_index =
       command_addr_reg[PORT_INDEX_W-1:0] - NBK_REG_PORT_BASE[PORT_INDEX_W-1:0];
@@ -287,12 +318,17 @@ module nbk_config #(
   reg [NBK_REG_W-1:0] execute_wdata_reg;
   reg [NBK_PORT_W-1:0] execute_port_reg;
   reg execute_clear_reg;
+  reg execute_held_reg;
+  reg execute_release_reg;
+  reg execute_refuse_reg;
 
   // Command in execution
   wire cmd_is_write = execute_write_reg;
   wire [NBK_ADDR_W-1:0] cmd_addr = execute_addr_reg;
   wire [NBK_REG_W-1:0] cmd_wdata = execute_wdata_reg;
-  wire write_fire = execute_valid_reg && execute_write_reg;
+  wire write_fire = execute_valid_reg && execute_write_reg && !execute_refuse_reg;
+  wire refuse_event = execute_valid_reg && execute_refuse_reg;
+  wire [NBK_REG_W-1:0] hold_refused_count;
   wire clear_now = execute_clear_reg;
 
   // Address blocks
@@ -310,6 +346,8 @@ module nbk_config #(
   reg [1:0] answer_source_reg;
   reg [NBK_PORT_W-1:0] answer_port_number_reg;
   reg [REPLY_ENTRY_W-1:0] answer_entry_reg;
+  reg answer_held_reg;
+  reg answer_release_reg;
   reg answer_route_write_reg;
   reg [NBK_NUM_PORTS-1:0] answer_probe_reg;
   reg answer_probe_all_reg;
@@ -336,14 +374,12 @@ module nbk_config #(
   wire [REPLY_ENTRY_W-1:0] reply_entry;
   reg [NBK_REG_W-1:0] answer_data;
   reg [REPLY_ENTRY_W-1:0] queue_entry;
+  wire [QUEUE_ENTRY_W-1:0] queue_head;
   wire [REPLY_ENTRY_W-1:0] reply_head;
-  // The reply queue's occupancy is only read by its checker
-  // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
+  wire queue_valid;
+  wire queue_pop;
+  wire queue_push;
   wire [REPLY_COUNT_W-1:0] reply_count;
-`pragma diagnostic pop
-  // verilator lint_on UNUSEDSIGNAL
   wire [NBK_NUM_PORTS-1:0] head_link_reset;
   wire reply_pop = m_reply_valid && m_reply_ready;
   wire upstream_move = upstream_change && upstream_valid_reg;
@@ -363,6 +399,14 @@ module nbk_config #(
       .last_delta         (last_delta),
       .read_index         (chip_read_index),
       .read_data          (chip_read_data)
+  );
+
+  nbk_config_counter u_hold_refused (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (clear_now),
+      .increment(refuse_event),
+      .value    (hold_refused_count)
   );
 
   // Channel counters
@@ -402,6 +446,7 @@ module nbk_config #(
           .abort_event        (abort_event[port]),
           .kchar_sent_event   (kchar_sent_event[port]),
           .port_delay         (port_delay[DELAY_FIELD_W*port+:DELAY_FIELD_W]),
+          .port_stale         (port_stale[port]),
           .port_drift         (port_drift[NBK_DRIFT_W*port+:NBK_DRIFT_W]),
           .fifo_level         (fifo_level[FIFO_LEVEL_W*port+:FIFO_LEVEL_W]),
           .cmdq_level         (cmdq_level[CMDQ_LEVEL_W*port+:CMDQ_LEVEL_W]),
@@ -560,6 +605,7 @@ module nbk_config #(
         read_value[STATUS_FAILOVER]                 = failover_seen_reg;
       end
       NBK_REG_TIME: read_value = now;
+      NBK_REG_HOLD_REFUSED: read_value = hold_refused_count;
       NBK_REG_SCRATCH: begin
         read_value = scratch_reg;
         write_mask = ALL_ONES;
@@ -641,7 +687,8 @@ module nbk_config #(
       reply_port_valid = 1'b0;
     end
 
-    reply_hold_mark  = cmd_is_write && (write_kind == WRITE_ROUTE) && cmd_wdata[ROUTE_HOLD];
+    reply_hold_mark  = cmd_is_write && (write_kind == WRITE_ROUTE) && cmd_wdata[ROUTE_HOLD] &&
+        !execute_held_reg;
 
     reply_link_reset = {NBK_NUM_PORTS{1'b0}};
     if (cmd_is_write && (cmd_addr == NBK_REG_LINK_RESET)) begin
@@ -666,24 +713,89 @@ module nbk_config #(
     queue_entry[REPLY_DATA_LO+:NBK_REG_W]  = answer_data;
   end
 
-  // Reply queue. It has room for the reply whenever a command is taken,
-  // because it only drains while that command is in flight.
+  // Reply queue. Ordinary replies take at most REPLY_DEPTH entries and held
+  // ones at most HELD_REPLIES, each checked before the command goes on, so
+  // the queue always has room for the reply of the command in flight.
   nbk_fifo #(
-      .WIDTH(REPLY_ENTRY_W),
-      .DEPTH(REPLY_DEPTH)
+      .WIDTH(QUEUE_ENTRY_W),
+      .DEPTH(QUEUE_DEPTH)
   ) u_reply_fifo (
       .clk    (clk),
       .rst    (rst),
       .clear  (1'b0),
-      .s_valid(answer_valid_reg),
+      .s_valid(queue_push),
       .s_ready(reply_room),
-      .s_data (queue_entry),
-      .m_valid(m_reply_valid),
-      .m_ready(m_reply_ready),
-      .m_data (reply_head),
+      .s_data ({answer_held_reg, queue_entry}),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_head),
       .count  (reply_count)
   );
 
+  // Offer order. The release reply goes once every reply queued before the
+  // hold has gone, and the held replies stay back until then, so it is the
+  // first of them on the new port.
+  wire queue_push_held = queue_push && answer_held_reg;
+  wire queue_pop_held = queue_pop && queue_head[REPLY_ENTRY_W];
+  wire offer_release = release_valid_reg && (release_ahead_reg == {REPLY_COUNT_W{1'b0}});
+  wire head_parked = (held_now && (base_reg == {REPLY_COUNT_W{1'b0}})) ||
+      (answer_valid_reg && answer_release_reg);
+  wire offer_queue = queue_valid && !offer_release && !head_parked;
+  wire [REPLY_COUNT_W-1:0] normal_count = reply_count - held_count_reg;
+  wire base_pop = queue_pop && (base_reg != {REPLY_COUNT_W{1'b0}});
+  wire [REPLY_COUNT_W-1:0] base_kept = base_reg - {{(REPLY_COUNT_W - 1) {1'b0}}, base_pop};
+
+  assign queue_push = answer_valid_reg && !answer_release_reg;
+  assign queue_pop  = offer_queue && m_reply_ready;
+  assign reply_head = offer_release ? release_entry_reg : queue_head[REPLY_ENTRY_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      released_reg      <= 1'b0;
+      held_count_reg    <= {REPLY_COUNT_W{1'b0}};
+      base_reg          <= {REPLY_COUNT_W{1'b0}};
+      release_valid_reg <= 1'b0;
+      release_ahead_reg <= {REPLY_COUNT_W{1'b0}};
+    end else begin
+      if (execute_valid_reg && execute_release_reg) begin
+        released_reg <= 1'b1;
+      end else if (!hold_active) begin
+        released_reg <= 1'b0;
+      end
+
+      if (queue_push_held && !queue_pop_held) begin
+        held_count_reg <= held_count_reg + COUNT_ONE;
+      end else if (queue_pop_held && !queue_push_held) begin
+        held_count_reg <= held_count_reg - COUNT_ONE;
+      end
+
+      // Entries queued before the hold, which leave ahead of the release reply
+      if (!held_now) begin
+        base_reg <= reply_count + {{(REPLY_COUNT_W - 1) {1'b0}}, queue_push} -
+            {{(REPLY_COUNT_W - 1) {1'b0}}, queue_pop};
+      end else begin
+        base_reg <= base_kept + {{(REPLY_COUNT_W - 1) {1'b0}}, queue_push && !answer_held_reg};
+      end
+
+      // A newer release reply replaces one that has not left
+      if (answer_valid_reg && answer_release_reg) begin
+        release_valid_reg <= 1'b1;
+        release_ahead_reg <= base_kept;
+      end else if (offer_release && m_reply_ready) begin
+        release_valid_reg <= 1'b0;
+      end else if (queue_pop && (release_ahead_reg != {REPLY_COUNT_W{1'b0}})) begin
+        release_ahead_reg <= release_ahead_reg - COUNT_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (answer_valid_reg && answer_release_reg) begin
+      release_entry_reg <= queue_entry;
+    end
+  end
+
+  assign m_reply_valid = offer_release || offer_queue;
   assign {head_link_reset, m_reply_hold_mark, m_reply_port_valid, m_reply_port, m_reply_payload} =
       reply_head;
 
@@ -700,7 +812,7 @@ module nbk_config #(
       command_valid_reg <= cmd_fire;
       execute_valid_reg <= command_valid_reg;
       execute_clear_reg <= clear_request;
-      answer_valid_reg  <= execute_valid_reg;
+      answer_valid_reg  <= execute_valid_reg && !execute_refuse_reg;
     end
   end
 
@@ -709,13 +821,19 @@ module nbk_config #(
     command_addr_reg       <= s_cmd_data[NBK_CMD_ADDR_HI:NBK_CMD_ADDR_LO];
     command_wdata_reg      <= s_cmd_data[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO];
     command_port_reg       <= s_cmd_port;
+    command_held_reg       <= held_now;
     execute_write_reg      <= command_write_reg;
     execute_addr_reg       <= command_addr_reg;
     execute_wdata_reg      <= command_wdata_reg;
     execute_port_reg       <= command_port_reg;
+    execute_held_reg       <= command_held_reg;
+    execute_release_reg    <= command_release;
+    execute_refuse_reg     <= command_refuse;
     answer_source_reg      <= read_source;
     answer_port_number_reg <= port_number;
     answer_entry_reg       <= reply_entry;
+    answer_held_reg        <= execute_held_reg;
+    answer_release_reg     <= execute_release_reg;
   end
 
   // Register file
@@ -889,7 +1007,7 @@ module nbk_config #(
   endgenerate
 
   // Outputs
-  assign s_cmd_ready         = idle_reg && reply_room;
+  assign s_cmd_ready         = idle_reg && (held_now || (normal_count < NORMAL_LIMIT));
   assign cfg_chip_id         = chip_id_reg;
   assign cfg_readout         = mode_reg[MODE_READOUT_LO+:MODE_READOUT_W];
   assign cfg_src_self        = mode_reg[MODE_SELF];

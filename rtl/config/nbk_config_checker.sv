@@ -25,7 +25,18 @@ module nbk_config_checker (
     input logic [23:0] test_time_left_reg,
     input logic [ 3:0] port_soft_reset,
     input logic        answer_valid_reg,
-    input logic        reply_room
+    input logic        reply_room,
+    input logic        hold_active,
+    input logic        held_now,
+    input logic        idle_reg,
+    input logic        execute_valid_reg,
+    input logic        execute_refuse_reg,
+    input logic        execute_release_reg,
+    input logic        answer_release_reg,
+    input logic        offer_release,
+    input logic        release_valid_reg,
+    input logic [ 2:0] held_count_reg,
+    input logic [ 2:0] reply_count
 );
 
   // Nothing is checked before the first reset edge, because the state
@@ -52,9 +63,11 @@ module nbk_config_checker (
   wire [31:0] cmd_wdata = s_cmd_data[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO];
   wire        cmd_write = s_cmd_data[NBK_CMD_WRITE];
 
-  // Streams
+  // Streams. A newer release reply may replace a waiting one.
+  wire release_replaced = answer_valid_reg && answer_release_reg && release_valid_reg;
+
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_reply_valid && !m_reply_ready |=> m_reply_valid &&
+      m_reply_valid && !m_reply_ready && !release_replaced |=> m_reply_valid &&
       $stable(
       {m_reply_payload, m_reply_port_valid, m_reply_port, m_reply_hold_mark}
   ))
@@ -84,29 +97,60 @@ module nbk_config_checker (
   ))
   else $error("nbk_config: control output unknown");
 
-  // One reply per command, in order
-  logic [7:0] address_queue[$];
+  // One reply per executed command, in order, except that a release reply
+  // may pass the held replies. A refused command leaves the queue in its
+  // execute cycle, and a replaced release reply when its successor arrives.
+  typedef struct {
+    logic [7:0] addr;
+    bit releasing;
+  } expected_t;
+  expected_t expected_queue[$];
+  logic [7:0] reply_addr;
+  int in_flight;
+
+  assign reply_addr = m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO];
 
   always @(posedge clk) begin
     if (rst) begin
-      address_queue.delete();
+      expected_queue.delete();
     end else if (reset_seen) begin
-      if (reply_pop) begin
-        assert (address_queue.size() != 0)
-        else $error("nbk_config: reply without a command");
-        if (address_queue.size() != 0) begin
-          assert (m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO] ==
-                  address_queue[0])
-          else
-            $error(
-                "nbk_config: reply address %h, expected %h",
-                m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO],
-                address_queue[0]
-            );
-          void'(address_queue.pop_front());
+      in_flight = expected_queue.size() - 1;
+      if (execute_valid_reg && in_flight >= 0) begin
+        if (execute_refuse_reg) begin
+          expected_queue.delete(in_flight);
+        end else if (execute_release_reg) begin
+          expected_queue[in_flight].releasing = 1'b1;
         end
       end
-      if (cmd_fire) address_queue.push_back(cmd_addr);
+      if (release_replaced && !(offer_release && reply_pop)) begin
+        foreach (expected_queue[i]) begin
+          if (expected_queue[i].releasing) begin
+            expected_queue.delete(i);
+            break;
+          end
+        end
+      end
+      if (reply_pop) begin
+        automatic int index = -1;
+        if (offer_release) begin
+          foreach (expected_queue[i]) begin
+            if (index < 0 && expected_queue[i].releasing) index = i;
+          end
+        end else if (expected_queue.size() != 0) begin
+          index = 0;
+        end
+        assert (index >= 0)
+        else $error("nbk_config: reply without a command");
+        if (index >= 0) begin
+          assert (reply_addr == expected_queue[index].addr)
+          else
+            $error(
+                "nbk_config: reply address %h, expected %h", reply_addr, expected_queue[index].addr
+            );
+          expected_queue.delete(index);
+        end
+      end
+      if (cmd_fire) expected_queue.push_back('{cmd_addr, 1'b0});
     end
   end
 
@@ -114,10 +158,25 @@ module nbk_config_checker (
   assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_fire |=> !s_cmd_ready [* PULSE_DELAY - 1])
   else $error("nbk_config: command taken while another is in flight");
 
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) answer_valid_reg |-> reply_room)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      answer_valid_reg && !answer_release_reg |-> reply_room)
   else $error("nbk_config: reply queue full when a reply arrives");
 
-  // Pulses follow the write that caused them
+  // Hold: the queue limits, and a held chip always takes the next command
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) held_count_reg <= 3'd4 &&
+                   reply_count - held_count_reg <= 3'd2)
+  else $error("nbk_config: %0d held and %0d ordinary replies queued", held_count_reg,
+              reply_count - held_count_reg);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      idle_reg && held_now |-> s_cmd_ready)
+  else $error("nbk_config: command not taken while held");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      execute_valid_reg && execute_release_reg |-> !execute_refuse_reg)
+  else $error("nbk_config: releasing write refused");
+
+  // Pulses follow the write that caused them, unless it was refused
   assert property (@(posedge clk) disable iff (rst || !reset_seen) route_write |-> $past(
       cmd_fire && cmd_write && cmd_addr == NBK_REG_ROUTE, PULSE_DELAY
   ))
@@ -131,7 +190,7 @@ module nbk_config_checker (
   else $error("nbk_config: action pulse without an ACTION write");
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION |-> ##PULSE_DELAY
+      cmd_fire && cmd_write && cmd_addr == NBK_REG_ACTION ##2 !execute_refuse_reg |-> ##2
       probe_request == $past(
       cmd_wdata[3:0], PULSE_DELAY
   ) && probe_all_request == $past(
@@ -202,5 +261,16 @@ bind nbk_config nbk_config_checker u_config_checker (
     .test_time_left_reg(test_time_left_reg),
     .port_soft_reset   (port_soft_reset),
     .answer_valid_reg  (answer_valid_reg),
-    .reply_room        (reply_room)
+    .reply_room        (reply_room),
+    .hold_active       (hold_active),
+    .held_now          (held_now),
+    .idle_reg          (idle_reg),
+    .execute_valid_reg (execute_valid_reg),
+    .execute_refuse_reg(execute_refuse_reg),
+    .execute_release_reg(execute_release_reg),
+    .answer_release_reg(answer_release_reg),
+    .offer_release     (offer_release),
+    .release_valid_reg (release_valid_reg),
+    .held_count_reg    (held_count_reg),
+    .reply_count       (reply_count)
 );

@@ -21,6 +21,7 @@ module nbk_config_port_status (
     input  wire        abort_event,
     input  wire        kchar_sent_event,
     input  wire [17:0] port_delay,
+    input  wire        port_stale,
     input  wire [ 7:0] port_drift,
     input  wire [ 3:0] fifo_level,
     input  wire [ 2:0] cmdq_level,
@@ -244,7 +245,8 @@ module nbk_config_port_status (
     picked = picked | ({NBK_REG_W{pick_reg[NBK_PREG_ABORT]}} & abort_count);
     picked = picked | ({NBK_REG_W{pick_reg[NBK_PREG_KCHAR_OUT]}} & kchar_out_count);
     if (pick_reg[NBK_PREG_DELAY]) begin
-      picked[DELAY_W-1:0] = picked[DELAY_W-1:0] | port_delay;
+      picked[DELAY_W-1:0]     = picked[DELAY_W-1:0] | port_delay;
+      picked[NBK_DELAY_STALE] = port_stale;
     end
     if (pick_reg[NBK_PREG_DRIFT]) begin
       picked[NBK_DRIFT_W-1:0] = picked[NBK_DRIFT_W-1:0] | port_drift;

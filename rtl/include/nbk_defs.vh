@@ -320,6 +320,7 @@ localparam [7:0] NBK_REG_TRIG_MISSED = 8'h34;
 localparam [7:0] NBK_REG_SYNC_COUNT = 8'h35;
 localparam [7:0] NBK_REG_STALE = 8'h36;
 localparam [7:0] NBK_REG_LAST_DELTA = 8'h37;
+localparam [7:0] NBK_REG_HOLD_REFUSED = 8'h38;
 localparam [7:0] NBK_REG_PORT_BASE = 8'h40;  // 16 registers a port
 localparam integer NBK_PORT_REG_STRIDE = 16;
 localparam [3:0] NBK_PREG_CODE_ERR = 4'h0;
@@ -338,6 +339,9 @@ localparam [3:0] NBK_PREG_LOCK_LOSS = 4'hC;
 localparam [3:0] NBK_PREG_ABORT = 4'hD;
 localparam [3:0] NBK_PREG_FIFO_LEVEL = 4'hE;
 localparam [3:0] NBK_PREG_KCHAR_OUT = 4'hF;
+localparam integer NBK_DELAY_ASYM = 16;
+localparam integer NBK_DELAY_VALID = 17;
+localparam integer NBK_DELAY_STALE = 18;
 
 // Register reset values
 localparam [31:0] NBK_ID_CODE_VALUE = 32'h4E424B01;

@@ -37,6 +37,8 @@ module nbk_timing (
     m_trig_time,
     m_trig_age,
     port_delay,
+    port_stale,
+    drift_status,
     last_delta,
     sync_count_event,
     kg_valid,
@@ -47,6 +49,7 @@ module nbk_timing (
     kg_drift,
     port_drift,
     port_up,
+    port_reset,
     probe_commit_valid,
     probe_commit_time,
     failover_mask,
@@ -127,6 +130,8 @@ module nbk_timing (
 
   // Status
   output wire [PORTS*DELAY_STATUS_W-1:0] port_delay;
+  output wire [PORTS-1:0] port_stale;
+  output wire [PORTS*NBK_DRIFT_W-1:0] drift_status;
   output wire [TIME_W-1:0] last_delta;
   output wire sync_count_event;
 
@@ -137,15 +142,9 @@ module nbk_timing (
   input wire [PORTS*ID_W-1:0] kg_id;
   input wire [PORTS*RES_W-1:0] kg_arrival;
   input wire [PORTS*NBK_DRIFT_W-1:0] kg_drift;
-  // Drift at the arrival edge comes with every report, so the running
-  // counters are not needed here.
-  // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
   input wire [PORTS*NBK_DRIFT_W-1:0] port_drift;
-`pragma diagnostic pop
-  // verilator lint_on UNUSEDSIGNAL
   input wire [PORTS-1:0] port_up;
+  input wire [PORTS-1:0] port_reset;
   input wire [PORTS-1:0] probe_commit_valid;
   input wire [PORTS*RES_W-1:0] probe_commit_time;
 
@@ -263,6 +262,8 @@ module nbk_timing (
           .kg_drift          (kg_drift[port*NBK_DRIFT_W+:NBK_DRIFT_W]),
           .kg_age            (kg_age[port*VALUE_W+:VALUE_W]),
           .port_up           (port_up[port]),
+          .port_reset        (port_reset[port]),
+          .port_drift        (port_drift[port*NBK_DRIFT_W+:NBK_DRIFT_W]),
           .probe_commit_valid(probe_commit_valid[port]),
           .probe_commit_time (probe_commit_time[port*RES_W+:RES_W]),
           .probe_start       (probe_start[port]),
@@ -281,7 +282,9 @@ module nbk_timing (
           .m_probe_ready     (m_probe_ready[port]),
           .m_probe_all_valid (m_probe_all_valid[port]),
           .m_probe_all_ready (m_probe_all_ready[port]),
-          .port_delay        (port_delay[port*DELAY_STATUS_W+:DELAY_STATUS_W])
+          .port_delay        (port_delay[port*DELAY_STATUS_W+:DELAY_STATUS_W]),
+          .port_stale        (port_stale[port]),
+          .drift_status      (drift_status[port*NBK_DRIFT_W+:NBK_DRIFT_W])
       );
 
       // The forwarded copy of a SYNC or TRIG is the one last accepted, so

@@ -14,6 +14,8 @@ module nbk_timing_port (
     kg_drift,
     kg_age,
     port_up,
+    port_reset,
+    port_drift,
     probe_commit_valid,
     probe_commit_time,
     probe_start,
@@ -32,7 +34,9 @@ module nbk_timing_port (
     m_probe_ready,
     m_probe_all_valid,
     m_probe_all_ready,
-    port_delay
+    port_delay,
+    port_stale,
+    drift_status
 );
 
   // Shared constants, most of them unused here
@@ -55,6 +59,8 @@ module nbk_timing_port (
   output wire [NBK_FIELD_VALUE_W-1:0] kg_age;
 
   input wire port_up;
+  input wire port_reset;
+  input wire [NBK_DRIFT_W-1:0] port_drift;
   input wire probe_commit_valid;
   input wire [NBK_RES_W-1:0] probe_commit_time;
 
@@ -79,6 +85,8 @@ module nbk_timing_port (
   input wire m_probe_all_ready;
 
   output wire [DELAY_STATUS_W-1:0] port_delay;
+  output wire port_stale;
+  output wire [NBK_DRIFT_W-1:0] drift_status;
 
   localparam integer VALUE_W = NBK_FIELD_VALUE_W;
   localparam integer AGE_SUM_W = VALUE_W + 2;
@@ -90,6 +98,11 @@ module nbk_timing_port (
   localparam integer WAIT_W = $clog2(PROBE_WAIT_CYCLES);
   localparam integer WAIT_LAST = PROBE_WAIT_CYCLES - 1;
   localparam [WAIT_W-1:0] WAIT_LOAD = WAIT_LAST[WAIT_W-1:0];
+
+  // A turnaround never reaches 2^15, so its top bit carries the replier's
+  // stale flag
+  localparam integer TURNAROUND_W = VALUE_W - 1;
+  localparam [NBK_RES_W-1:0] STALE_FLAG = {1'b1, {(NBK_RES_W - 1) {1'b0}}};
 
   // Link delay
   reg signed [VALUE_W-1:0] delay_reg;
@@ -103,8 +116,17 @@ module nbk_timing_port (
 
   // Reply arithmetic, two steps
   reg reply_step_reg;
+  reg reply_keep_reg;
+  reg reply_adopt_reg;
   reg [VALUE_W-1:0] reply_span_reg;
   reg [VALUE_W-1:0] reply_drift_reg;
+  reg [NBK_DRIFT_W-1:0] reply_offset_reg;
+
+  // Drift as the rest of the chip sees it is the picker's count plus this
+  // offset, which a probe after a relock or reset sets
+  reg [NBK_DRIFT_W-1:0] offset_reg;
+  reg stale_reg;
+  reg up_reg;
 
   // Requests
   reg sync_pending_reg;
@@ -112,11 +134,13 @@ module nbk_timing_port (
   reg reply_pending_reg;
   reg [NBK_RES_W-1:0] reply_arrival_reg;
   reg [FAR_DRIFT_W-1:0] reply_far_drift_reg;
+  reg reply_stale_reg;
   reg probe_pending_reg;
   reg probe_all_pending_reg;
 
   wire is_probe = kg_valid && (kg_type == NBK_KGROUP_PROBE);
   wire is_reply = kg_valid && (kg_type == NBK_KGROUP_PROBE_REPLY) && outstanding_reg;
+  wire [NBK_DRIFT_W-1:0] own_drift = kg_drift + offset_reg;
 
   // Age at the arrival edge, clamped to the 16-bit field
   wire signed [AGE_SUM_W-1:0] age_sum = $signed(
@@ -124,38 +148,78 @@ module nbk_timing_port (
   ) + $signed(
       {{(AGE_SUM_W - VALUE_W) {delay_reg[VALUE_W-1]}}, delay_reg}
   ) + $signed(
-      {{(AGE_SUM_W - NBK_DRIFT_W) {kg_drift[NBK_DRIFT_W-1]}}, kg_drift}
+      {{(AGE_SUM_W - NBK_DRIFT_W) {own_drift[NBK_DRIFT_W-1]}}, own_drift}
   );
 
   assign kg_age = age_sum[AGE_SUM_W-1] ? {VALUE_W{1'b0}} :
                   age_sum[AGE_SUM_W-2] ? NBK_AGE_MAX : age_sum[VALUE_W-1:0];
 
-  // Round trip less turnaround, and the two drift terms
-  wire [VALUE_W-1:0] span_next = kg_arrival - commit_reg - kg_value;
-  wire [VALUE_W-1:0] drift_next =
-      {{(VALUE_W - FAR_DRIFT_W) {kg_id[FAR_DRIFT_W-1]}}, kg_id} +
-      {{(VALUE_W - NBK_DRIFT_W) {kg_drift[NBK_DRIFT_W-1]}}, kg_drift};
+  // Round trip less turnaround, and the two drift terms. Both ends' counts
+  // share a zero only while neither has been stale since it was set, so a
+  // stale end takes the other end's count as its own and a replier that is
+  // stale leaves a good delay alone.
+  wire [VALUE_W-1:0] turnaround = {1'b0, kg_value[TURNAROUND_W-1:0]};
+  wire far_stale = kg_value[TURNAROUND_W];
+  wire [VALUE_W-1:0] span_next = kg_arrival - commit_reg - turnaround;
+  wire [VALUE_W-1:0] far_term = {{(VALUE_W - FAR_DRIFT_W) {kg_id[FAR_DRIFT_W-1]}}, kg_id};
+  wire [VALUE_W-1:0] own_term = {{(VALUE_W - NBK_DRIFT_W) {own_drift[NBK_DRIFT_W-1]}}, own_drift};
+  wire reply_keep = !stale_reg && far_stale && delay_valid_reg;
+  wire reply_adopt = stale_reg && !far_stale;
+  wire reply_self = far_stale && !reply_keep;
+  wire [VALUE_W-1:0] drift_next = reply_adopt ? {far_term[VALUE_W-2:0], 1'b0} :
+                                  reply_self  ? {own_term[VALUE_W-2:0], 1'b0} :
+                                                far_term + own_term;
+  wire [NBK_DRIFT_W-1:0] adopt_offset = far_term[NBK_DRIFT_W-1:0] - kg_drift;
   wire [VALUE_W-1:0] round_sum = reply_span_reg - reply_drift_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      reply_step_reg  <= 1'b0;
-      reply_span_reg  <= {VALUE_W{1'b0}};
-      reply_drift_reg <= {VALUE_W{1'b0}};
-      delay_reg       <= {VALUE_W{1'b0}};
-      asym_reg        <= 1'b0;
-      delay_valid_reg <= 1'b0;
+      reply_step_reg   <= 1'b0;
+      reply_keep_reg   <= 1'b0;
+      reply_adopt_reg  <= 1'b0;
+      reply_span_reg   <= {VALUE_W{1'b0}};
+      reply_drift_reg  <= {VALUE_W{1'b0}};
+      reply_offset_reg <= {NBK_DRIFT_W{1'b0}};
+      delay_reg        <= {VALUE_W{1'b0}};
+      asym_reg         <= 1'b0;
+      delay_valid_reg  <= 1'b0;
     end else begin
       reply_step_reg <= is_reply;
       if (is_reply) begin
-        reply_span_reg  <= span_next;
-        reply_drift_reg <= drift_next;
+        reply_keep_reg   <= reply_keep;
+        reply_adopt_reg  <= reply_adopt;
+        reply_span_reg   <= span_next;
+        reply_drift_reg  <= drift_next;
+        reply_offset_reg <= adopt_offset;
       end
 
-      if (reply_step_reg) begin
+      if (reply_step_reg && !reply_keep_reg) begin
         delay_reg       <= $signed(round_sum) >>> 1;
         asym_reg        <= round_sum[0];
         delay_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Stale from the port going down until a reply is taken. The offset
+  // goes with the picker's count, so a soft link reset clears it.
+  always @(posedge clk) begin
+    if (rst) begin
+      up_reg     <= 1'b0;
+      stale_reg  <= 1'b0;
+      offset_reg <= {NBK_DRIFT_W{1'b0}};
+    end else begin
+      up_reg <= port_up;
+      if (up_reg && !port_up) begin
+        stale_reg <= 1'b1;
+      end else if (reply_step_reg) begin
+        stale_reg <= 1'b0;
+      end
+
+      if (port_reset) begin
+        offset_reg <= {NBK_DRIFT_W{1'b0}};
+      end else if (reply_step_reg && reply_adopt_reg) begin
+        offset_reg <= reply_offset_reg;
       end
     end
   end
@@ -188,6 +252,7 @@ module nbk_timing_port (
       reply_pending_reg     <= 1'b0;
       reply_arrival_reg     <= {NBK_RES_W{1'b0}};
       reply_far_drift_reg   <= {FAR_DRIFT_W{1'b0}};
+      reply_stale_reg       <= 1'b0;
       probe_pending_reg     <= 1'b0;
       probe_all_pending_reg <= 1'b0;
     end else begin
@@ -201,7 +266,8 @@ module nbk_timing_port (
 
       if (is_probe) begin
         reply_arrival_reg   <= kg_arrival;
-        reply_far_drift_reg <= kg_drift[FAR_DRIFT_W-1:0];
+        reply_far_drift_reg <= own_drift[FAR_DRIFT_W-1:0];
+        reply_stale_reg     <= stale_reg;
       end
     end
   end
@@ -209,11 +275,14 @@ module nbk_timing_port (
   assign m_sync_valid      = sync_pending_reg;
   assign m_trig_req_valid  = trig_pending_reg;
   assign m_reply_valid     = reply_pending_reg;
-  assign m_reply_arrival   = reply_arrival_reg;
+  // Moving the arrival back by 2^15 sets the turnaround's top bit
+  assign m_reply_arrival   = reply_stale_reg ? reply_arrival_reg - STALE_FLAG : reply_arrival_reg;
   assign m_reply_drift     = reply_far_drift_reg;
   assign m_probe_valid     = probe_pending_reg && !outstanding_reg;
   assign m_probe_all_valid = probe_all_pending_reg;
 
   assign port_delay        = {delay_valid_reg, asym_reg, delay_reg};
+  assign port_stale        = stale_reg;
+  assign drift_status      = port_drift + offset_reg;
 
 endmodule

@@ -62,6 +62,8 @@ module nbk_chip #(
   wire [                          NBK_TIME_W-1:0] trig_time;
   wire [                   NBK_FIELD_VALUE_W-1:0] trig_age;
   wire [                PORTS*DELAY_STATUS_W-1:0] port_delay;
+  wire [                               PORTS-1:0] port_stale;
+  wire [                   PORTS*NBK_DRIFT_W-1:0] drift_status;
   wire [                          NBK_TIME_W-1:0] last_delta;
   wire                                            sync_count_event;
 
@@ -286,6 +288,8 @@ module nbk_chip #(
       .m_trig_time       (trig_time),
       .m_trig_age        (trig_age),
       .port_delay        (port_delay),
+      .port_stale        (port_stale),
+      .drift_status      (drift_status),
       .last_delta        (last_delta),
       .sync_count_event  (sync_count_event),
       .kg_valid          (rx_kg_valid),
@@ -296,6 +300,7 @@ module nbk_chip #(
       .kg_drift          (rx_kg_drift),
       .port_drift        (rx_drift),
       .port_up           (port_up),
+      .port_reset        (port_soft_reset),
       .probe_commit_valid(probe_commit_valid),
       .probe_commit_time (probe_commit_time),
       .failover_mask     (cfg_failover_mask),
@@ -615,7 +620,8 @@ module nbk_chip #(
       .pkt_sent_event     (pkt_sent_event),
       .xoff_wait          (xoff_wait),
       .port_delay         (port_delay),
-      .port_drift         (rx_drift),
+      .port_stale         (port_stale),
+      .port_drift         (drift_status),
       .fifo_overflow_event(fifo_overflow_event),
       .hop_kill_event     (hop_kill_event),
       .lock_lost_event    (lock_lost_event),

@@ -119,21 +119,27 @@ test or a weakness, with its reason.
   with asym), and `tile_bitflips` found a receiver that lost lock under the
   test's flips where the test expects none. Stamps after the next sync were
   still exact.
-- `router_model_cex_3` fails (known failure): the test expects a data packet
-  arriving on the upstream port to be counted as a hop kill, a rule proposed
-  by the route model that the specification did not adopt.
-- `router_model_cex_6` fails (known failure): the test expects the release
-  reply first on the new port after a failover, which the specification does
-  not guarantee, and it waits for a packet offer while the transmitter is
-  not ready, which the stream rules exclude.
-- A packet already in a transmitter's holding register when the far end is
-  at XOFF stays bound to the old port after a failover and can be overtaken
-  or lost if that link is dead.
-- A second failover before the first flush marker is sent replaces that
-  marker.
-- The drift counter does not follow delay changes made while a receiver is
-  unlocked. After a relock or a soft link reset, both ends must be reset and
-  the link probed again.
+- A packet that a chip starts toward its parent after the parent's receiver
+  has already lost lock is lost without a count on either chip, because
+  neither can tell it from a delivered one. A packet cut on the line is
+  counted in the parent's `ABORT`.
+- The transmitter now chooses a packet's start-of-packet from the router's
+  offer in the same cycle, a combinational path from the router's queues
+  through the 8b10b encoder that has not been timed.
+- `link_reset` fails since that transmitter change (it passes with the
+  previous transmitter). After a soft link reset of port A, the link
+  testbench's line model expects the far receiver to lose lock at cycle 2528
+  and the receiver loses it at 2559, one character later. The model and the
+  receiver disagree on the code errors counted in the characters cut by the
+  reset. This has not been analysed further.
+- After a relock or a soft link reset, one probe from the stale end
+  (`DELAY.stale`) restores exact alignment only if the two directions of the
+  link have equal delay at that probe, and a picker move between the PROBE's
+  arrival and the reply's arrival spoils it (`DELAY.asym` may flag it). The
+  rule is tested at unit level only (`timing_design_stale`). The tile
+  controller model still computes delays with the reset-only rule and does
+  not read the stale flag in the turnaround, and no tile test covers the
+  stale rule yet.
 - The tile benches run with assertions on but without the units' bound
   checkers. Bound into the chip, which the tile benches compile as a
   hierarchical block, several checkers fired at the first clock edge, before
@@ -163,8 +169,10 @@ test or a weakness, with its reason.
   still models the older 16-entry queue, so it forgives a lost flagged
   summary beyond 14 outstanding and does not check their order; the design
   testbench's flood and round tests do check both.
-- While a chip is held, any command other than the releasing write stalls its
-  configuration, so the controller must send none.
+- Commands during hold are tested at unit level only
+  (`config_design_hold`, with a model of the router's hold). No tile test
+  sends commands to a held chip yet. A releasing write whose predecessor's
+  reply has not left (a failover right after a release) replaces that reply.
 - Timing at 64 MHz is not signed off. `make synth` has not completed at full
   size. A pre-layout run at 8 channels found -15.2 ns on the command decode
   into the per-channel counters, which the configuration unit now pipelines;
