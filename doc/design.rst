@@ -25,7 +25,7 @@ Block diagram
                   | 64 FIFO heads                               |
      +------------v------------+   time and sync markers  +-----+------+
      |  nbk_merge              |<-------------------------+ nbk_timing |
-     |  8 x 8-way + 8-way min  |                          | tile time, |
+     |  tree of 2-input mins   |                          | tile time, |
      +------------+------------+                          | residence, |
                   | one record per cycle                  | probes,    |
      +------------v------------+                          | sync, trig |
@@ -90,14 +90,23 @@ FIFO by its stamp plus ``HORIZON``, and a conversion that would end later is
 aborted. The merge can then release a head once ``now - HORIZON`` has passed
 its stamp, knowing that no channel can still report an older hit. For
 example, with ``HORIZON`` = 256 a hit stamped 1000 is in its FIFO by tile time
-1255 and leaves the merge at 1257 at the earliest.
+1255 and is taken from it at 1257 at the earliest.
 
-The merge has two levels of eight-way minimum: eight groups of eight
-channels, each with a two-entry queue, and a top level over the eight queue
-heads plus the time and sync markers. Comparisons are wrap-aware, epoch
-first and then the signed 32-bit stamp difference. A head that becomes
-releasable moves up in the cycle it becomes releasable unless the queue above
-is full, and then the queue's head is older, so both levels stay ordered.
+The merge is a tree of two-input minimums. Each pair of channels takes the
+older of its two FIFO heads into a pair register once that head is older
+than the release key, which is the horizon threshold of the oldest epoch
+still open. Registered nodes above merge the pairs into eight group
+registers and the groups into one top token, and the root compares that
+token with the time and sync markers. Comparisons are wrap-aware, epoch first
+and then the signed 32-bit stamp difference, and the left (lower) channel
+wins a tie. A node that holds no released record passes the release key up
+instead, as a bound that nothing still below it can be older than. So a
+record moves past a sibling only when nothing in the sibling's subtree can
+overtake it, and the markers and the low-water mark are decided against the
+top token in the same way. A taken record is refilled along its path in the
+same cycle, so the tree delivers one record per cycle. At 64 channels a
+record reaches the merge output five cycles after it is taken from its FIFO,
+so the hit of the example above leaves the merge at 1262 on a quiet chip.
 
 The hit buffer is a circular buffer of 2,048 records in two single-port
 SRAM banks split by address bit 0. A write goes every cycle. A read goes in

@@ -1,8 +1,9 @@
 # Time-order merge, 16 channels in two groups with two live channels each:
-# output order. Tile time reduced to 10 bits and HORIZON to 4 bits.
+# output order. Tile time reduced to 10 bits and HORIZON to 4 bits. Nothing
+# leaves the merge before step 7, so depth 11 sees four records.
 [options]
 mode bmc
-depth 9
+depth 11
 
 [engines]
 abc bmc3

@@ -144,7 +144,10 @@ module merge_order_formal #(
   // and is not newer than the time base of its epoch. A head that follows a
   // taken one is not older than it. A head that appears on an empty channel
   // is at most HORIZON - 1 ticks old, because the channel writes every hit by
-  // then. A head that is not taken stays.
+  // then. A head that is not taken stays. Every new head is less than a
+  // quarter of the reduced time range old, because at this width a stamp
+  // half the range away compares older both ways, which the 32-bit time of
+  // the chip never comes near.
   genvar c;
   generate
     for (c = 0; c < NUM_CHANNELS; c++) begin : g_channel
@@ -190,6 +193,8 @@ module merge_order_formal #(
           // epoch before comes from an edge before the sync
           assume ((entry_epoch == epoch && !entry_age_ticks[TW-1]) ||
                   (synced && entry_epoch == epoch - 2'd1 && !entry_old_margin[TW-1]));
+          assume ((entry_epoch == epoch && entry_age_ticks[TW-1:TW-2] == 2'b00) ||
+                  (entry_epoch != epoch && entry_old_ticks[TW-1:TW-2] == 2'b00));
           if (popped_valid_reg) begin
             assume (!key_older(epoch - entry_epoch, 1'b0, entry_stamp, epoch - popped_epoch_reg,
                                1'b0, popped_stamp_reg));

@@ -9,6 +9,14 @@ module nbk_merge_props (
 
   `include "nbk_defs.vh"
 
+  // Nothing is checked before the first reset edge, because the state
+  // before it is whatever power-up left
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Key order: a larger epoch age first, then a sync marker, then the stamp
   function automatic logic key_older(logic [1:0] age_a, logic first_a, logic [31:0] stamp_a,
                                      logic [1:0] age_b, logic first_b, logic [31:0] stamp_b);
@@ -52,14 +60,14 @@ module nbk_merge_props (
       epoch - record_epoch, first, stamp, epoch - last_epoch, last_first, last_stamp
   );
 
-  assert property (@(posedge clk) disable iff (rst) m_rec_valid && last_valid |-> ordered)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_rec_valid && last_valid |-> ordered)
   else $error("nbk_merge_props: record 'h%016h older than the one before it", m_rec_data);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_rec_valid && last_valid && same_key && kind == NBK_REC_TIME_MARKER |-> !last_counted)
   else $error("nbk_merge_props: time marker 'h%08h after a record of the same stamp", stamp);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_rec_valid && last_valid && same_key && kind == NBK_REC_HIT && last_kind == NBK_REC_HIT
       |-> channel >= last_channel)
   else $error("nbk_merge_props: channel %0d after channel %0d at stamp 'h%08h", channel,

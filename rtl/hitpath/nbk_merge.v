@@ -1,13 +1,10 @@
 // Time-order merge of the channel FIFO heads and the time and sync markers,
-// one record per clock. We release a head only once every older record must
-// already sit in some channel FIFO: H ticks after its stamp, counted in the
-// time base of its own epoch, or H cycles after the sync that ended that
-// epoch. A releasable head moves into its group queue in the cycle it becomes
-// releasable unless that queue is full, and then the queue head is older, so
-// every group queue stays sorted and the top, which always takes the oldest
-// queue head or marker, is never passed by an older record. Markers release
-// one cycle after records of the same key, the cycle those records need to
-// reach a group queue.
+// one record per clock. A head is released into a tree of registered
+// two-input nodes once its key is older than the release key, the horizon
+// threshold of the oldest epoch still open. A node without a released record
+// passes that key up as a bound instead, so every token at the top is older
+// than or equal to anything still below it, and the markers and the
+// low-water mark are decided against the same token.
 module nbk_merge (
     clk,
     rst,
@@ -42,7 +39,8 @@ module nbk_merge (
   localparam integer GROUP_INDEX_W = 3;
   localparam integer NUM_GROUPS = (NUM_CHANNELS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam integer PADDED_CHANNELS = NUM_GROUPS * GROUP_SIZE;
-  localparam integer QUEUE_W = GROUP_INDEX_W + NBK_ENT_W;
+  localparam integer TOP_LEVELS = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 0;
+  localparam integer DATA_W = NBK_CHANNEL_W + NBK_ENT_W;
   localparam integer AGES = 1 << NBK_EPOCH_W;
   localparam integer SINCE_W = NBK_H_W + 1;
   localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
@@ -52,15 +50,6 @@ module nbk_merge (
   localparam integer SMARK_DEPTH = AGES;
   localparam integer SPAN_LO = NBK_ENT_PAYLOAD_LO;
   localparam integer REST_W = (NBK_MAX_SAMPLES - 1) * NBK_CODE_W;
-
-  // Top candidates: time marker, sync marker, then the groups
-  localparam integer TMARK_SLOT = 0;
-  localparam integer SMARK_SLOT = 1;
-  localparam integer GROUP_SLOT = 2;
-  localparam integer CANDIDATES = GROUP_SLOT + NUM_GROUPS;
-
-  // Low-water inputs: every group, the hit being expanded, the floor
-  localparam integer WATER_INPUTS = NUM_GROUPS + 2;
 
   input wire clk;
   input wire rst;
@@ -95,25 +84,29 @@ module nbk_merge (
   // started, so a larger value is taken at once and a smaller one only after
   // it has been stable for the old value's number of cycles.
   reg [NBK_H_W-1:0] horizon_reg;
+  reg [NBK_H_W-1:0] horizon_next;
   reg [NBK_H_W-1:0] horizon_seen_reg;
   reg [NBK_H_W-1:0] shrink_wait_reg;
+  reg [NBK_H_W-1:0] shrink_wait_next;
+
+  always @* begin
+    horizon_next     = horizon_reg;
+    shrink_wait_next = shrink_wait_reg + 1'b1;
+    if (rst || horizon >= horizon_reg) begin
+      horizon_next     = horizon;
+      shrink_wait_next = {NBK_H_W{1'b0}};
+    end else if (horizon != horizon_seen_reg) begin
+      shrink_wait_next = {NBK_H_W{1'b0}};
+    end else if (shrink_wait_reg == horizon_reg) begin
+      horizon_next     = horizon;
+      shrink_wait_next = {NBK_H_W{1'b0}};
+    end
+  end
 
   always @(posedge clk) begin
     horizon_seen_reg <= horizon;
-    if (rst) begin
-      horizon_reg     <= horizon;
-      shrink_wait_reg <= {NBK_H_W{1'b0}};
-    end else if (horizon >= horizon_reg) begin
-      horizon_reg     <= horizon;
-      shrink_wait_reg <= {NBK_H_W{1'b0}};
-    end else if (horizon != horizon_seen_reg) begin
-      shrink_wait_reg <= {NBK_H_W{1'b0}};
-    end else if (shrink_wait_reg == horizon_reg) begin
-      horizon_reg     <= horizon;
-      shrink_wait_reg <= {NBK_H_W{1'b0}};
-    end else begin
-      shrink_wait_reg <= shrink_wait_reg + 1'b1;
-    end
+    horizon_reg      <= horizon_next;
+    shrink_wait_reg  <= shrink_wait_next;
   end
 
   // Time bases, one per epoch age. The tile time of an ended epoch keeps
@@ -121,21 +114,21 @@ module nbk_merge (
   // rule they had before the sync. since_reg counts the cycles from the sync
   // that ended the epoch.
   wire [     NBK_TIME_W-1:0] horizon_wide = {{(NBK_TIME_W - NBK_H_W) {1'b0}}, horizon_reg};
-  wire [AGES*NBK_TIME_W-1:0] threshold_regs;
-  wire [   AGES*SINCE_W-1:0] since_regs;
+  wire [     NBK_TIME_W-1:0] threshold_nexts[0:AGES-1];
+  wire [           AGES-1:0] final_nexts;
 
   generate
     for (g = 0; g < AGES; g = g + 1) begin : g_base
       reg  [NBK_TIME_W-1:0] base_reg;
-      reg  [NBK_TIME_W-1:0] threshold_reg;
       wire [NBK_TIME_W-1:0] base_next;
 
       if (g == 0) begin : g_current
-        assign base_next              = now + 1'b1;
-        assign since_regs[0+:SINCE_W] = {SINCE_W{1'b0}};
+        assign base_next      = now + 1'b1;
+        assign final_nexts[0] = 1'b0;
       end else begin : g_ended
         reg  [SINCE_W-1:0] since_reg;
         wire [SINCE_W-1:0] since_shifted;
+        wire [SINCE_W-1:0] since_next;
 
         assign base_next = (sync_load ? g_base[g-1].base_reg : base_reg) + 1'b1;
         if (g == 1) begin : g_last
@@ -144,65 +137,47 @@ module nbk_merge (
           assign since_shifted = sync_load ? g_base[g-1].g_ended.since_reg : since_reg;
         end
 
-        always @(posedge clk) begin
-          if (rst) begin
-            since_reg <= SINCE_MAX;
-          end else if (since_shifted != SINCE_MAX) begin
-            since_reg <= since_shifted + 1'b1;
-          end else begin
-            since_reg <= SINCE_MAX;
-          end
-        end
+        assign since_next = rst ? SINCE_MAX :
+            (since_shifted != SINCE_MAX) ? since_shifted + 1'b1 : SINCE_MAX;
+        assign final_nexts[g] = (since_next >= {1'b0, horizon_next});
 
-        assign since_regs[g*SINCE_W+:SINCE_W] = since_reg;
+        always @(posedge clk) begin
+          since_reg <= since_next;
+        end
       end
 
       // Time values, not control state: they follow the tile time in reset
       // too, so the low-water mark is right from the first cycle after it
       always @(posedge clk) begin
-        base_reg      <= base_next;
-        threshold_reg <= base_next - horizon_wide;
+        base_reg <= base_next;
       end
 
-      assign threshold_regs[g*NBK_TIME_W+:NBK_TIME_W] = threshold_reg;
+      assign threshold_nexts[g] = base_next - horizon_wide;
     end
   endgenerate
 
-  // Release rule of this cycle. In the cycle of the load the tables have not
-  // shifted yet, so every entry is read one age down, and the current epoch
-  // has no threshold because its time base starts only now.
-  reg     [AGES*NBK_TIME_W-1:0] threshold;
-  reg     [           AGES-1:0] threshold_valid;
-  reg     [   AGES*SINCE_W-1:0] since;
-  reg     [           AGES-1:0] epoch_final;
-  reg     [             AGES:0] marker_final;
-  integer                       age;
+  // Release key, registered from the tables of the next cycle: the threshold
+  // of the oldest epoch that is not yet final. A sync in the next cycle moves
+  // every age up by one but leaves this key as it is.
+  reg     [NBK_EPOCH_W-1:0] floor_next;
+  integer                   age;
 
   always @* begin
-    threshold       = threshold_regs;
-    since           = since_regs;
-    threshold_valid = {AGES{1'b1}};
-    if (sync_load) begin
-      threshold          = {threshold_regs[0+:(AGES-1)*NBK_TIME_W], threshold_regs[0+:NBK_TIME_W]};
-      since              = {since_regs[SINCE_W+:(AGES-2)*SINCE_W], {(2 * SINCE_W) {1'b0}}};
-      threshold_valid[0] = 1'b0;
-    end
-    epoch_final[0]  = 1'b0;
-    marker_final[0] = 1'b0;
+    floor_next = {NBK_EPOCH_W{1'b0}};
     for (age = 1; age < AGES; age = age + 1) begin
-      epoch_final[age]  = (since[age*SINCE_W+:SINCE_W] >= {1'b0, horizon_reg});
-      marker_final[age] = (since[age*SINCE_W+:SINCE_W] > {1'b0, horizon_reg});
+      if (!final_nexts[age]) begin
+        floor_next = age[NBK_EPOCH_W-1:0];
+      end
     end
-    marker_final[AGES] = 1'b1;
   end
 
-  wire [NBK_TIME_W-1:0] threshold_of_age[0:AGES-1];
+  reg [NBK_EPOCH_W-1:0] release_epoch;
+  reg [ NBK_TIME_W-1:0] release_stamp;
 
-  generate
-    for (g = 0; g < AGES; g = g + 1) begin : g_age
-      assign threshold_of_age[g] = threshold[g*NBK_TIME_W+:NBK_TIME_W];
-    end
-  endgenerate
+  always @(posedge clk) begin
+    release_epoch <= epoch - floor_next;
+    release_stamp <= threshold_nexts[floor_next];
+  end
 
   // Groups
   wire [          PADDED_CHANNELS-1:0] head_valid;
@@ -211,12 +186,9 @@ module nbk_merge (
   // verilator lint_off UNUSEDSIGNAL
   wire [          PADDED_CHANNELS-1:0] head_ready;
   // verilator lint_on UNUSEDSIGNAL
-  wire [               NUM_GROUPS-1:0] queue_valid;
-  wire [               NUM_GROUPS-1:0] queue_ready;
-  wire [       NUM_GROUPS*QUEUE_W-1:0] queue_data;
-  wire [               NUM_GROUPS-1:0] group_oldest_valid;
-  wire [   NUM_GROUPS*NBK_EPOCH_W-1:0] group_oldest_epoch;
-  wire [    NUM_GROUPS*NBK_TIME_W-1:0] group_oldest_stamp;
+  wire [               NUM_GROUPS-1:0] group_real;
+  wire [        NUM_GROUPS*DATA_W-1:0] group_data;
+  wire [               NUM_GROUPS-1:0] group_take;
 
   generate
     if (PADDED_CHANNELS > NUM_CHANNELS) begin : g_pad
@@ -233,26 +205,100 @@ module nbk_merge (
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
       nbk_merge_group #(
-          .SIZE(GROUP_SIZE)
+          .INDEX_W(NBK_CHANNEL_W)
       ) group (
-          .clk            (clk),
-          .rst            (rst),
-          .epoch          (epoch),
-          .threshold      (threshold),
-          .threshold_valid(threshold_valid),
-          .epoch_final    (epoch_final),
-          .s_head_valid   (head_valid[g*GROUP_SIZE+:GROUP_SIZE]),
-          .s_head_ready   (head_ready[g*GROUP_SIZE+:GROUP_SIZE]),
-          .s_head_data    (head_data[g*GROUP_SIZE*NBK_ENT_W+:GROUP_SIZE*NBK_ENT_W]),
-          .m_queue_valid  (queue_valid[g]),
-          .m_queue_ready  (queue_ready[g]),
-          .m_queue_data   (queue_data[g*QUEUE_W+:QUEUE_W]),
-          .oldest_valid   (group_oldest_valid[g]),
-          .oldest_epoch   (group_oldest_epoch[g*NBK_EPOCH_W+:NBK_EPOCH_W]),
-          .oldest_stamp   (group_oldest_stamp[g*NBK_TIME_W+:NBK_TIME_W])
+          .clk          (clk),
+          .rst          (rst),
+          .epoch        (epoch),
+          .release_epoch(release_epoch),
+          .release_stamp(release_stamp),
+          .s_head_valid (head_valid[g*GROUP_SIZE+:GROUP_SIZE]),
+          .s_head_ready (head_ready[g*GROUP_SIZE+:GROUP_SIZE]),
+          .s_head_data  (head_data[g*GROUP_SIZE*NBK_ENT_W+:GROUP_SIZE*NBK_ENT_W]),
+          .m_real       (group_real[g]),
+          .m_data       (group_data[g*DATA_W+:DATA_W]),
+          .m_take       (group_take[g])
       );
     end
   endgenerate
+
+  // Top of the tree, level by level in one slot array: the groups first,
+  // then each level of nodes. The last level is registered and the ones below
+  // alternate, so no cycle holds more than two compares. A level with an odd
+  // count passes its last token up unregistered.
+  function integer level_count;
+    input integer level;
+    begin
+      level_count = (NUM_GROUPS + (1 << level) - 1) / (1 << level);
+    end
+  endfunction
+
+  function integer level_offset;
+    input integer level;
+    integer below;
+    begin
+      level_offset = 0;
+      for (below = 0; below < level; below = below + 1) begin
+        level_offset = level_offset + level_count(below);
+      end
+    end
+  endfunction
+
+  localparam integer SLOTS = level_offset(TOP_LEVELS + 1);
+  localparam integer TOP_SLOT = SLOTS - 1;
+
+  wire [       SLOTS-1:0] token_real;
+  wire [SLOTS*DATA_W-1:0] token_data;
+  wire [       SLOTS-1:0] token_take;
+
+  assign token_real[NUM_GROUPS-1:0]        = group_real;
+  assign token_data[NUM_GROUPS*DATA_W-1:0] = group_data;
+  assign group_take                        = token_take[NUM_GROUPS-1:0];
+
+  genvar node;
+
+  generate
+    for (g = 1; g <= TOP_LEVELS; g = g + 1) begin : g_level
+      localparam integer BELOW = level_offset(g - 1);
+      localparam integer HERE = level_offset(g);
+      for (node = 0; node < level_count(g); node = node + 1) begin : g_node
+        localparam integer LEFT = BELOW + 2 * node;
+        localparam integer SLOT = HERE + node;
+        if (2 * node + 1 < level_count(g - 1)) begin : g_min
+          nbk_merge_min #(
+              .INDEX_W   (NBK_CHANNEL_W),
+              .CHOICE_BIT(GROUP_INDEX_W + g - 1),
+              .REGISTERED(((TOP_LEVELS - g) % 2 == 0) ? 1 : 0)
+          ) top_node (
+              .clk         (clk),
+              .rst         (rst),
+              .epoch       (epoch),
+              .s_left_real (token_real[LEFT]),
+              .s_left_data (token_data[LEFT*DATA_W+:DATA_W]),
+              .s_left_take (token_take[LEFT]),
+              .s_right_real(token_real[LEFT+1]),
+              .s_right_data(token_data[(LEFT+1)*DATA_W+:DATA_W]),
+              .s_right_take(token_take[LEFT+1]),
+              .m_real      (token_real[SLOT]),
+              .m_data      (token_data[SLOT*DATA_W+:DATA_W]),
+              .m_take      (token_take[SLOT])
+          );
+        end else begin : g_pass
+          assign token_real[SLOT]                = token_real[LEFT];
+          assign token_data[SLOT*DATA_W+:DATA_W] = token_data[LEFT*DATA_W+:DATA_W];
+          assign token_take[LEFT]                = token_take[SLOT];
+        end
+      end
+    end
+  endgenerate
+
+  wire                   top_real = token_real[TOP_SLOT];
+  wire [     DATA_W-1:0] top_data = token_data[TOP_SLOT*DATA_W+:DATA_W];
+  wire                   top_take;
+  wire [NBK_EPOCH_W-1:0] top_epoch = top_data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+  wire [ NBK_TIME_W-1:0] top_stamp = top_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+
+  assign token_take[TOP_SLOT] = top_take;
 
   // Marker queues
   // The ready and count of both marker queues are read only by the checker:
@@ -312,88 +358,39 @@ module nbk_merge (
       .count  (smark_count)
   );
 
-  // A time marker releases a cycle after a record one tick older, and a sync
-  // marker a cycle after the last records of the epoch before it.
+  // Root. A time marker goes ahead of a top token of its own key, and a sync
+  // marker ahead of every token of its epoch, so each waits until the bound
+  // at the top has passed it. Equal keys cannot meet between the markers.
+  wire [NBK_EPOCH_W-1:0] top_age = epoch - top_epoch;
   wire [NBK_EPOCH_W-1:0] tmark_age = epoch - tmark_epoch;
   wire [NBK_EPOCH_W-1:0] smark_age = epoch - smark_epoch;
-  wire [NBK_TIME_W-1:0] tmark_limit = threshold_of_age[tmark_age];
-  wire [NBK_TIME_W-1:0] tmark_difference = tmark_stamp - tmark_limit;
-  wire tmark_release = tmark_valid &&
-      ((threshold_valid[tmark_age] && tmark_difference[NBK_TIME_W-1]) ||
-       marker_final[{1'b0, tmark_age}]);
-  wire smark_release = smark_valid && marker_final[{1'b0, smark_age}+1'b1];
+  wire [ NBK_TIME_W-1:0] tmark_difference = top_stamp - tmark_stamp;
 
-  // Top compare
-  reg [CANDIDATES-1:0] candidate_valid;
-  integer slot;
-  reg [CANDIDATES-1:0] candidate_first;
-  reg [CANDIDATES*NBK_EPOCH_W-1:0] candidate_epoch;
-  reg [CANDIDATES*NBK_TIME_W-1:0] candidate_stamp;
-  wire [CANDIDATES-1:0] grant;
+  wire top_before_tmark =
+      (top_age != tmark_age) ? (top_age > tmark_age) : tmark_difference[NBK_TIME_W-1];
+  wire top_before_smark = (top_age > smark_age);
+  wire smark_before_tmark = (smark_age >= tmark_age);
 
-  always @* begin
-    candidate_valid                                      = {CANDIDATES{1'b0}};
-    candidate_first                                      = {CANDIDATES{1'b0}};
-    candidate_epoch                                      = {(CANDIDATES * NBK_EPOCH_W) {1'b0}};
-    candidate_stamp                                      = {(CANDIDATES * NBK_TIME_W) {1'b0}};
-
-    candidate_valid[TMARK_SLOT]                          = tmark_release;
-    candidate_epoch[TMARK_SLOT*NBK_EPOCH_W+:NBK_EPOCH_W] = tmark_epoch;
-    candidate_stamp[TMARK_SLOT*NBK_TIME_W+:NBK_TIME_W]   = tmark_stamp;
-
-    candidate_valid[SMARK_SLOT]                          = smark_release;
-    candidate_first[SMARK_SLOT]                          = 1'b1;
-    candidate_epoch[SMARK_SLOT*NBK_EPOCH_W+:NBK_EPOCH_W] = smark_epoch;
-
-    for (slot = 0; slot < NUM_GROUPS; slot = slot + 1) begin
-      candidate_valid[GROUP_SLOT+slot] = queue_valid[slot];
-      candidate_epoch[(GROUP_SLOT+slot)*NBK_EPOCH_W+:NBK_EPOCH_W] =
-          queue_data[slot*QUEUE_W+NBK_ENT_EPOCH_LO+:NBK_EPOCH_W];
-      candidate_stamp[(GROUP_SLOT+slot)*NBK_TIME_W+:NBK_TIME_W] =
-          queue_data[slot*QUEUE_W+NBK_ENT_STAMP_LO+:NBK_TIME_W];
-    end
-  end
-
-  nbk_merge_select #(
-      .COUNT(CANDIDATES)
-  ) top_select (
-      .epoch          (epoch),
-      .candidate_valid(candidate_valid),
-      .candidate_epoch(candidate_epoch),
-      .candidate_first(candidate_first),
-      .candidate_stamp(candidate_stamp),
-      .grant          (grant)
-  );
+  wire tmark_grant = tmark_valid && !(smark_valid && smark_before_tmark) && !top_before_tmark;
+  wire smark_grant = smark_valid && !(tmark_valid && !smark_before_tmark) && !top_before_smark;
+  wire top_grant = top_real && !(tmark_valid && !top_before_tmark) &&
+      !(smark_valid && !top_before_smark);
 
   // First record of the winner, and what is left of a multi-sample hit
-  reg     [    NBK_REC_W-1:0] first_record;
-  integer                     winner;
-  reg     [ NBK_SAMPLE_W-1:0] first_more;
-  reg     [       REST_W-1:0] first_rest;
-  reg     [      QUEUE_W-1:0] group_entry;
-  reg     [    NBK_ENT_W-1:0] entry;
-  reg     [NBK_CHANNEL_W-1:0] channel;
+  wire [        NBK_ENT_W-1:0] entry = top_data[NBK_ENT_W-1:0];
+  wire [    NBK_CHANNEL_W-1:0] channel = top_data[NBK_ENT_W+:NBK_CHANNEL_W];
+  reg  [        NBK_REC_W-1:0] first_record;
+  reg  [     NBK_SAMPLE_W-1:0] first_more;
+  wire [           REST_W-1:0] first_rest = entry[NBK_ENT_PAYLOAD_LO+NBK_CODE_W+:REST_W];
 
   always @* begin
-    group_entry = {QUEUE_W{1'b0}};
-    channel     = {NBK_CHANNEL_W{1'b0}};
-    for (winner = 0; winner < NUM_GROUPS; winner = winner + 1) begin
-      if (grant[GROUP_SLOT+winner]) begin
-        group_entry = group_entry | queue_data[winner*QUEUE_W+:QUEUE_W];
-        channel     = channel | {winner[NBK_CHANNEL_W-GROUP_INDEX_W-1:0], {GROUP_INDEX_W{1'b0}}};
-      end
-    end
-    entry = group_entry[NBK_ENT_W-1:0];
-    channel = channel | {{(NBK_CHANNEL_W - GROUP_INDEX_W) {1'b0}}, group_entry[NBK_ENT_W+:GROUP_INDEX_W]};
-
     first_record = {NBK_REC_W{1'b0}};
-    first_more = {NBK_SAMPLE_W{1'b0}};
-    first_rest = entry[NBK_ENT_PAYLOAD_LO+NBK_CODE_W+:REST_W];
-    if (grant[TMARK_SLOT]) begin
+    first_more   = {NBK_SAMPLE_W{1'b0}};
+    if (tmark_grant) begin
       first_record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_TIME_MARKER;
       first_record[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = tmark_epoch;
       first_record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = tmark_stamp;
-    end else if (grant[SMARK_SLOT]) begin
+    end else if (smark_grant) begin
       first_record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_SYNC_MARKER;
       first_record[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = smark_epoch;
       first_record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = smark_delta;
@@ -414,8 +411,30 @@ module nbk_merge (
     end
   end
 
+  // Nothing leaves until every tree register has been loaded from a settled
+  // release key after reset, because until then a bound can hold any value
+  // and would let a marker pass records. The low-water mark takes the
+  // release key alone for the same cycles.
+  // The release key settles in the second cycle after reset begins, and then
+  // each registered level takes one more cycle: the pair, the group and every
+  // second level of the top.
+  localparam integer SETTLE_CYCLES = 1 + 2 + (TOP_LEVELS + 1) / 2;
+  localparam integer SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  reg [SETTLE_W-1:0] settle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      settle_reg <= SETTLE_CYCLES[SETTLE_W-1:0];
+    end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+      settle_reg <= settle_reg - 1'b1;
+    end
+  end
+
+  wire settled = (settle_reg == {SETTLE_W{1'b0}});
+
   // Output and sample expansion. While later samples of a hit are leaving,
-  // nothing is taken from the queues.
+  // nothing is taken from the tree or the marker queues.
   reg                     expand_active_reg;
   reg  [NBK_SAMPLE_W-1:0] expand_left_reg;
   reg  [NBK_SAMPLE_W-1:0] expand_index_reg;
@@ -424,11 +443,11 @@ module nbk_merge (
   reg                     rec_valid_reg;
   reg  [   NBK_REC_W-1:0] rec_data_reg;
 
-  wire                    take = !expand_active_reg && (|grant);
+  wire take = settled && !expand_active_reg && (tmark_grant || smark_grant || top_grant);
 
-  assign tmark_take  = take && grant[TMARK_SLOT];
-  assign smark_take  = take && grant[SMARK_SLOT];
-  assign queue_ready = {NUM_GROUPS{take}} & grant[GROUP_SLOT+:NUM_GROUPS];
+  assign tmark_take = take && tmark_grant;
+  assign smark_take = take && smark_grant;
+  assign top_take   = take && top_grant;
 
   reg [NBK_REC_W-1:0] expand_next_record;
 
@@ -468,56 +487,28 @@ module nbk_merge (
   assign m_rec_valid = rec_valid_reg;
   assign m_rec_data  = rec_data_reg;
 
-  // Low-water mark, two cycles behind the heads it was taken from. The floor
-  // is the threshold of the oldest epoch that can still receive records.
-  reg     [NBK_EPOCH_W-1:0] floor_age;
-  integer                   floor_index;
-
-  always @* begin
-    floor_age = {NBK_EPOCH_W{1'b0}};
-    for (floor_index = 1; floor_index < AGES; floor_index = floor_index + 1) begin
-      if (!epoch_final[floor_index]) begin
-        floor_age = floor_index[NBK_EPOCH_W-1:0];
-      end
-    end
-  end
-
-  wire                                water_valid;
-  wire [             NBK_EPOCH_W-1:0] water_epoch;
-  wire [              NBK_TIME_W-1:0] water_stamp;
-  wire [            WATER_INPUTS-1:0] water_in_valid;
-  wire [WATER_INPUTS*NBK_EPOCH_W-1:0] water_in_epoch;
-  wire [ WATER_INPUTS*NBK_TIME_W-1:0] water_in_stamp;
-
-  assign water_in_valid = {1'b1, expand_active_reg, group_oldest_valid};
-  assign water_in_epoch = {
-    epoch - floor_age, expand_record_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO], group_oldest_epoch
-  };
-  assign water_in_stamp = {
-    threshold_of_age[floor_age],
-    expand_record_reg[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO],
-    group_oldest_stamp
-  };
-
-  nbk_merge_min #(
-      .COUNT(WATER_INPUTS)
-  ) water_min (
-      .epoch    (epoch),
-      .in_valid (water_in_valid),
-      .in_epoch (water_in_epoch),
-      .in_stamp (water_in_stamp),
-      .out_valid(water_valid),
-      .out_epoch(water_epoch),
-      .out_stamp(water_stamp)
-  );
+  // Low-water mark: the hit being expanded, or else the older of the top
+  // token and the release key
+  wire [NBK_EPOCH_W-1:0] expand_epoch = expand_record_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+  wire [ NBK_TIME_W-1:0] expand_stamp = expand_record_reg[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  wire [NBK_EPOCH_W-1:0] release_age = epoch - release_epoch;
+  wire [ NBK_TIME_W-1:0] water_difference = release_stamp - top_stamp;
+  wire release_before_top =
+      (release_age != top_age) ? (release_age > top_age) : water_difference[NBK_TIME_W-1];
 
   reg [ NBK_TIME_W-1:0] low_water_reg;
   reg [NBK_EPOCH_W-1:0] low_water_epoch_reg;
 
   always @(posedge clk) begin
-    if (water_valid) begin
-      low_water_reg       <= water_stamp;
-      low_water_epoch_reg <= water_epoch;
+    if (expand_active_reg) begin
+      low_water_reg       <= expand_stamp;
+      low_water_epoch_reg <= expand_epoch;
+    end else if (release_before_top || !settled) begin
+      low_water_reg       <= release_stamp;
+      low_water_epoch_reg <= release_epoch;
+    end else begin
+      low_water_reg       <= top_stamp;
+      low_water_epoch_reg <= top_epoch;
     end
   end
 

@@ -1,87 +1,109 @@
-// Oldest of N (epoch, stamp) pairs by a binary tree of wrap-aware compares
+// One node of the merge tree. Each side offers a token: a record that is
+// already released, or a bound that every record still to come from that
+// side is at least as new as. The node keeps the older token, the left one
+// on a tie, and takes a record from a child only when it keeps it. In a
+// registered node a record waits until the parent takes it, while a bound is
+// replaced every cycle. An unregistered node only extends its parent's
+// compare.
 module nbk_merge_min (
+    clk,
+    rst,
     epoch,
-    in_valid,
-    in_epoch,
-    in_stamp,
-    out_valid,
-    out_epoch,
-    out_stamp
+    s_left_real,
+    s_left_data,
+    s_left_take,
+    s_right_real,
+    s_right_data,
+    s_right_take,
+    m_real,
+    m_data,
+    m_take
 );
 
-  parameter integer COUNT = 8;
+  // Token data is {index, entry}. The index names the channel below this
+  // node, and this node sets bit CHOICE_BIT of it for its right child.
+  parameter integer INDEX_W = 6;
+  parameter integer CHOICE_BIT = 0;
+  parameter integer REGISTERED = 1;
 
   // Most shared constants go unused here
   // verilator lint_off UNUSEDPARAM
   `include "nbk_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer LEVELS = (COUNT > 1) ? $clog2(COUNT) : 1;
-  localparam integer LEAVES = 1 << LEVELS;
-  localparam integer NODE_W = 1 + NBK_EPOCH_W + NBK_TIME_W;
+  localparam integer DATA_W = INDEX_W + NBK_ENT_W;
 
+  // An unregistered node has no use for its clock and reset
+  // verilator lint_off UNUSEDSIGNAL
+  input wire clk;
+  input wire rst;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [NBK_EPOCH_W-1:0] epoch;
-  input wire [COUNT-1:0] in_valid;
-  input wire [COUNT*NBK_EPOCH_W-1:0] in_epoch;
-  input wire [COUNT*NBK_TIME_W-1:0] in_stamp;
-  output wire out_valid;
-  output wire [NBK_EPOCH_W-1:0] out_epoch;
-  output wire [NBK_TIME_W-1:0] out_stamp;
 
-  // Node {valid, epoch, stamp}: the older valid child, the left one on a tie
-  function automatic [NODE_W-1:0] pick;
-    input [NBK_EPOCH_W-1:0] current;
-    input [NODE_W-1:0] left;
-    input [NODE_W-1:0] right;
-    reg [NBK_EPOCH_W-1:0] left_age;
-    reg [NBK_EPOCH_W-1:0] right_age;
-    reg [ NBK_TIME_W-1:0] difference;
-    reg                   right_older;
-    begin
-      left_age   = current - left[NBK_TIME_W+:NBK_EPOCH_W];
-      right_age  = current - right[NBK_TIME_W+:NBK_EPOCH_W];
-      difference = right[NBK_TIME_W-1:0] - left[NBK_TIME_W-1:0];
-      if (left_age != right_age) begin
-        right_older = (right_age > left_age);
-      end else begin
-        right_older = difference[NBK_TIME_W-1];
-      end
-      if (!left[NODE_W-1] || (right[NODE_W-1] && right_older)) begin
-        pick = right;
-      end else begin
-        pick = left;
-      end
+  input wire s_left_real;
+  input wire [DATA_W-1:0] s_left_data;
+  output wire s_left_take;
+
+  input wire s_right_real;
+  input wire [DATA_W-1:0] s_right_data;
+  output wire s_right_take;
+
+  output wire m_real;
+  output wire [DATA_W-1:0] m_data;
+  input wire m_take;
+
+  // Keys
+  wire [NBK_EPOCH_W-1:0] left_age = epoch - s_left_data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+  wire [NBK_EPOCH_W-1:0] right_age = epoch - s_right_data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+  wire [NBK_TIME_W-1:0] difference =
+      s_right_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] - s_left_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+  wire right_older = (left_age != right_age) ? (right_age > left_age) : difference[NBK_TIME_W-1];
+
+  // Older token, left on a tie
+  reg [DATA_W-1:0] chosen;
+
+  always @* begin
+    chosen = s_left_data;
+    if (right_older) begin
+      chosen                       = s_right_data;
+      chosen[NBK_ENT_W+CHOICE_BIT] = 1'b1;
     end
-  endfunction
+  end
 
-  genvar level;
-  genvar node;
+  wire chosen_real = right_older ? s_right_real : s_left_real;
+  wire load;
 
   generate
-    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
-      wire [(LEAVES>>level)*NODE_W-1:0] nodes;
-      for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
-        if (level == 0) begin : g_leaf
-          if (node < COUNT) begin : g_input
-            assign nodes[node*NODE_W+:NODE_W] = {
-              in_valid[node],
-              in_epoch[node*NBK_EPOCH_W+:NBK_EPOCH_W],
-              in_stamp[node*NBK_TIME_W+:NBK_TIME_W]
-            };
-          end else begin : g_pad
-            assign nodes[node*NODE_W+:NODE_W] = {NODE_W{1'b0}};
-          end
-        end else begin : g_inner
-          assign nodes[node*NODE_W+:NODE_W] = pick(
-              epoch,
-              g_level[level-1].nodes[(2*node)*NODE_W+:NODE_W],
-              g_level[level-1].nodes[(2*node+1)*NODE_W+:NODE_W]
-          );
+    if (REGISTERED != 0) begin : g_register
+      reg              real_reg;
+      reg [DATA_W-1:0] data_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          real_reg <= 1'b0;
+        end else if (load) begin
+          real_reg <= chosen_real;
         end
       end
+
+      // Bounds follow the time base in reset too
+      always @(posedge clk) begin
+        if (load || rst) begin
+          data_reg <= chosen;
+        end
+      end
+
+      assign load   = !real_reg || m_take;
+      assign m_real = real_reg;
+      assign m_data = data_reg;
+    end else begin : g_through
+      assign load   = m_take;
+      assign m_real = chosen_real;
+      assign m_data = chosen;
     end
   endgenerate
 
-  assign {out_valid, out_epoch, out_stamp} = g_level[LEVELS].nodes[NODE_W-1:0];
+  assign s_left_take  = load && !right_older;
+  assign s_right_take = load && right_older;
 
 endmodule

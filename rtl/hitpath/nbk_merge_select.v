@@ -1,100 +1,101 @@
-// One-hot grant of the oldest of N candidates, from a full pairwise compare:
-// epoch age first, then a sync marker ahead of its epoch, then the wrap-aware
-// stamp, and equal keys go to the lower index.
+// Leaf pair of the merge tree. The older of two channel FIFO heads, the lower
+// channel on a tie, is taken into the pair register once its key is older
+// than the release key, which is the threshold of the oldest epoch still
+// open. Otherwise the register holds the release key itself as a bound,
+// because neither head nor any later hit of these channels can be older.
 module nbk_merge_select (
+    clk,
+    rst,
     epoch,
-    candidate_valid,
-    candidate_epoch,
-    candidate_first,
-    candidate_stamp,
-    grant
+    release_epoch,
+    release_stamp,
+    s_head_valid,
+    s_head_ready,
+    s_head_data,
+    m_real,
+    m_data,
+    m_take
 );
 
-  parameter integer COUNT = 8;
+  parameter integer INDEX_W = 6;
 
   // Most shared constants go unused here
   // verilator lint_off UNUSEDPARAM
   `include "nbk_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  localparam integer DATA_W = INDEX_W + NBK_ENT_W;
+
+  input wire clk;
+  input wire rst;
   input wire [NBK_EPOCH_W-1:0] epoch;
-  input wire [COUNT-1:0] candidate_valid;
-  input wire [COUNT*NBK_EPOCH_W-1:0] candidate_epoch;
-  input wire [COUNT-1:0] candidate_first;
-  input wire [COUNT*NBK_TIME_W-1:0] candidate_stamp;
-  output wire [COUNT-1:0] grant;
+  input wire [NBK_EPOCH_W-1:0] release_epoch;
+  input wire [NBK_TIME_W-1:0] release_stamp;
 
-  // a strictly older than b
-  function automatic older;
-    input [NBK_EPOCH_W-1:0] age_a;
-    input first_a;
-    input [NBK_TIME_W-1:0] stamp_a;
-    input [NBK_EPOCH_W-1:0] age_b;
-    input first_b;
-    input [NBK_TIME_W-1:0] stamp_b;
-    reg [NBK_TIME_W-1:0] difference;
-    begin
-      difference = stamp_a - stamp_b;
-      if (age_a != age_b) begin
-        older = (age_a > age_b);
-      end else if (first_a != first_b) begin
-        older = first_a;
-      end else begin
-        older = difference[NBK_TIME_W-1];
-      end
+  input wire [1:0] s_head_valid;
+  output wire [1:0] s_head_ready;
+  input wire [2*NBK_ENT_W-1:0] s_head_data;
+
+  output wire m_real;
+  output wire [DATA_W-1:0] m_data;
+  input wire m_take;
+
+  // Older head
+  wire [NBK_ENT_W-1:0] left = s_head_data[0+:NBK_ENT_W];
+  wire [NBK_ENT_W-1:0] right = s_head_data[NBK_ENT_W+:NBK_ENT_W];
+  wire [NBK_EPOCH_W-1:0] left_age = epoch - left[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+  wire [NBK_EPOCH_W-1:0] right_age = epoch - right[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+  wire [NBK_TIME_W-1:0] head_difference =
+      right[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] - left[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+  wire right_key_older =
+      (left_age != right_age) ? (right_age > left_age) : head_difference[NBK_TIME_W-1];
+  wire right_chosen = s_head_valid[1] && (!s_head_valid[0] || right_key_older);
+
+  wire [NBK_ENT_W-1:0] head = right_chosen ? right : left;
+
+  // Release check
+  wire [NBK_EPOCH_W-1:0] head_age = right_chosen ? right_age : left_age;
+  wire [NBK_EPOCH_W-1:0] release_age = epoch - release_epoch;
+  wire [NBK_TIME_W-1:0] release_difference =
+      head[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] - release_stamp;
+  wire head_older =
+      (head_age != release_age) ? (head_age > release_age) : release_difference[NBK_TIME_W-1];
+  wire releasable = (|s_head_valid) && head_older;
+
+  reg [DATA_W-1:0] chosen;
+
+  always @* begin
+    chosen            = {{INDEX_W{1'b0}}, head};
+    chosen[NBK_ENT_W] = right_chosen;
+    if (!releasable) begin
+      chosen[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO] = release_epoch;
+      chosen[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] = release_stamp;
     end
-  endfunction
+  end
 
-  // Epoch age relative to the current epoch, 0 for the current one
-  wire [COUNT*NBK_EPOCH_W-1:0] candidate_age;
+  // Pair register
+  reg               real_reg;
+  reg  [DATA_W-1:0] data_reg;
 
-  genvar i;
-  genvar j;
+  wire              load = !real_reg || m_take;
 
-  generate
-    for (i = 0; i < COUNT; i = i + 1) begin : g_age
-      assign candidate_age[i*NBK_EPOCH_W+:NBK_EPOCH_W] =
-          epoch - candidate_epoch[i*NBK_EPOCH_W+:NBK_EPOCH_W];
+  always @(posedge clk) begin
+    if (rst) begin
+      real_reg <= 1'b0;
+    end else if (load) begin
+      real_reg <= releasable;
     end
-  endgenerate
+  end
 
-  // first_before[i*COUNT+j], for i < j: candidate i goes before candidate j
-  wire [COUNT*COUNT-1:0] first_before;
-
-  generate
-    for (i = 0; i < COUNT; i = i + 1) begin : g_row
-      for (j = 0; j < COUNT; j = j + 1) begin : g_column
-        if (j > i) begin : g_pair
-          assign first_before[i*COUNT+j] = !older(
-              candidate_age[j*NBK_EPOCH_W+:NBK_EPOCH_W],
-              candidate_first[j],
-              candidate_stamp[j*NBK_TIME_W+:NBK_TIME_W],
-              candidate_age[i*NBK_EPOCH_W+:NBK_EPOCH_W],
-              candidate_first[i],
-              candidate_stamp[i*NBK_TIME_W+:NBK_TIME_W]
-          );
-        end else begin : g_unused
-          assign first_before[i*COUNT+j] = 1'b0;
-        end
-      end
+  // Bounds follow the time base in reset too
+  always @(posedge clk) begin
+    if (load || rst) begin
+      data_reg <= chosen;
     end
-  endgenerate
+  end
 
-  // Candidate i wins when it goes before every other valid candidate
-  generate
-    for (i = 0; i < COUNT; i = i + 1) begin : g_grant
-      wire [COUNT-1:0] beats;
-      for (j = 0; j < COUNT; j = j + 1) begin : g_beats
-        if (j == i) begin : g_self
-          assign beats[j] = 1'b1;
-        end else if (j > i) begin : g_later
-          assign beats[j] = !candidate_valid[j] || first_before[i*COUNT+j];
-        end else begin : g_earlier
-          assign beats[j] = !candidate_valid[j] || !first_before[j*COUNT+i];
-        end
-      end
-      assign grant[i] = candidate_valid[i] && (&beats);
-    end
-  endgenerate
+  assign s_head_ready = {2{load && releasable && !rst}} & {right_chosen, !right_chosen};
+  assign m_real       = real_reg;
+  assign m_data       = data_reg;
 
 endmodule

@@ -26,8 +26,8 @@ the block through `include/nbk_regs.h`.
 - Leading-edge stamps on the 32-bit tile time, exact across wrap and sync,
   one to four ADC samples per hit, hold-off, conversion deadline, drop runs,
   and cross, periodic forced and injected triggers.
-- A two-level, wrap-aware, epoch-aware merge delivering one record per
-  cycle, with time and sync markers in order.
+- A wrap-aware, epoch-aware merge tree of two-input minimums delivering one
+  record per cycle, with time and sync markers in order.
 - A 2,048-record hit buffer in two single-port SRAM banks with overflow runs.
 - An eight-slot trigger matcher with window matching across wrap, lowest ID
   in ring order, multi-match flag, late, busy and missed summaries, epochs,
@@ -90,7 +90,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
-| router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 9 and 14, no counterexample | `make formal` |
+| router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 11 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | not measured over 50 draws; 0 ticks on every chip over the 3 draws of `tile_align_4x4` | `make test TILE_TARGETS=1 T=tile_align_4x4_target` |
 | time-stamp alignment, 2 x 10 tile | 0 ticks over 50 draws | not measured | `make test TILE_TARGETS=1 T=tile_align_2x10_target` |
@@ -180,10 +180,26 @@ test or a weakness, with its reason.
   channels (about half of them buffers from mapping), far past 40,000, so
   `make pnr` lays it out unit by unit. Only the hit buffer has been routed
   (0 router DRC violations), and its final checks did not complete.
+- The merge's low-water mark trails `now - HORIZON` by up to five cycles on
+  a quiet chip, because the bound at the top of the merge tree is the release
+  key of the cycle its pair registers were loaded. It is never newer than
+  the true mark. Timing of the merge tree has been estimated only from a
+  generic mapping to the slow-corner cells without buffering, where the
+  worst register-to-register path missed by about 1 ns through unbuffered
+  nets of fanout 150. `make synth` has not been run on it.
+- `make formal` takes the reduced shared constants of the merge proof from
+  `build/formal/include` whatever `BUILD` is set to, so the merge proof only
+  runs with the default build folder.
+- Nothing leaves the merge tree before step 7 of `merge_order`, so depth 11
+  sees only four records, and the planted `merge_early_release` fault of
+  `make formal-faults` is not caught at that depth (nor at depth 10). Depth
+  12 did not finish within the ten minutes allowed for it. The merge harness
+  also assumes that a new head is less than a quarter of the 10-bit time
+  range old, because a stamp half the range away compares older both ways.
 - `make coverage` and `make formal` are not yet part of CI, and coverage has
   not been measured on the whole suite.
 - The SymbiYosys checks are bounded, not full proofs: `router_once` to depth
-  11, `merge_order` to depth 9 (16 channels, 10-bit time), `matcher_once`
+  11, `merge_order` to depth 11 (16 channels, 10-bit time), `matcher_once`
   to depth 14 (18-bit time, one epoch). k-induction and PDR did not close.
   At depth 11 the router check never fills a data FIFO, so a planted late
   XOFF is not caught by it (the SVA version in simulation does catch it).
