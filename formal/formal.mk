@@ -7,7 +7,8 @@ FORMAL_TIMEOUT ?= 420
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-# Reduced time widths for the merge and the matcher
+# Reduced time widths for the merge and the matcher. The .sby files name
+# them under build/, which is rewritten to the chosen build folder.
 FORMAL_DEFS := $(FORMAL_DIR)/include/nbk_defs_merge.vh $(FORMAL_DIR)/include/nbk_defs_matcher.vh
 
 $(FORMAL_DIR)/include/nbk_defs_merge.vh: rtl/include/nbk_defs.vh
@@ -37,8 +38,9 @@ formal: $(FORMAL_DEFS)
 	    prove) scope="full proof" ;; \
 	    *) scope="mode $$mode" ;; \
 	  esac; \
+	  sed 's|build/formal/include/|$(FORMAL_DIR)/include/|' $$sby_file > $(FORMAL_DIR)/$$proof.sby; \
 	  start=$$(date +%s); \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$proof $$sby_file \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$proof $(FORMAL_DIR)/$$proof.sby \
 	    > $(FORMAL_DIR)/$$proof.log 2>&1; \
 	  code=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
@@ -68,7 +70,8 @@ formal-faults: $(FORMAL_DEFS)
 	  copy=$$dir/$$(basename $$file); \
 	  OLD="$$old" NEW="$$new" perl -pe 's/\Q$$ENV{OLD}\E/$$ENV{NEW}/' $$file > $$copy; \
 	  if cmp -s $$file $$copy; then echo "formal-faults: $$name FAILED, text not found in $$file"; status=1; continue; fi; \
-	  sed "s|^$$file\$$|$$(basename $$file) $$copy|" formal/$$proof.sby > $$dir/$$proof.sby; \
+	  sed -e "s|^$$file\$$|$$(basename $$file) $$copy|" -e 's|build/formal/include/|$(FORMAL_DIR)/include/|' \
+	    formal/$$proof.sby > $$dir/$$proof.sby; \
 	  start=$$(date +%s); \
 	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir/run $$dir/$$proof.sby > $$dir/run.log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \

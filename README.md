@@ -187,9 +187,6 @@ test or a weakness, with its reason.
   generic mapping to the slow-corner cells without buffering, where the
   worst register-to-register path missed by about 1 ns through unbuffered
   nets of fanout 150. `make synth` has not been run on it.
-- `make formal` takes the reduced shared constants of the merge proof from
-  `build/formal/include` whatever `BUILD` is set to, so the merge proof only
-  runs with the default build folder.
 - Nothing leaves the merge tree before step 7 of `merge_order`, so depth 11
   sees only four records, and the planted `merge_early_release` fault of
   `make formal-faults` is not caught at that depth (nor at depth 10). Depth
