@@ -67,16 +67,16 @@ blind for the hold-off.
 
 The channel is replicated 64 times, so we keep it small and never compare a
 stamp with the tile time. One 8-bit down counter times each conversion and
-then the hold-off. The deadline counter loads ``HORIZON`` in the cycle the
-sequence starts and counts down, and the deadline is reached when it gets to
-4, 6 or 7 for a periodic, self or cross start (the cycles from the stamp to
-the ``adc_start``, plus three). For example, a self-triggered hit stamped 1000
+then the hold-off. The deadline counter holds ``HORIZON`` in the ``adc_start``
+cycle and counts down, and the deadline is reached when it gets to 4, 6 or 7
+for a periodic, self or cross start (the cycles from the stamp to the
+``adc_start``, plus three). For example, a self-triggered hit stamped 1000
 with ``HORIZON`` = 40 raises ``adc_start`` at tile time 1003, and its
-conversion is aborted at 1037 unless ``adc_done`` comes by then. The FIFO stores 69 bits an entry, because a
-hit has no count and a run keeps its count in payload bits above its span,
-and the count field is filled in at the head. The channel number is not a
-parameter (the merge adds it to the record), so a flow that keeps hierarchy
-synthesizes the channel once for every instance.
+conversion is aborted at 1037 unless ``adc_done`` comes by then. The FIFO
+stores 69 bits an entry, because a hit has no count and a run keeps its count
+in payload bits above its span, and the count field is filled in at the head.
+The channel number is not a parameter (the merge adds it to the record), so a
+flow that keeps hierarchy synthesizes the channel once for every instance.
 
 An injection must follow every sequence with an older or equal stamp. We tell
 those sequences apart by when they start rather than by comparing stamps.
@@ -154,17 +154,157 @@ end's turnaround and less both ends' drift counters, and adds its own drift
 back whenever the delay is used. The picker can therefore move on either end
 between a probe and a sync without costing a tick.
 
+Stale ports
+~~~~~~~~~~~
+
+This works only while the two drift counters of a link count from the same
+moment, which after the chip reset is the reset itself. A receiver that loses
+lock settles on a new placement without counting it, and a soft link reset
+clears its counter, so afterwards the old ``DELAY`` is off by whatever went
+uncounted. Such a port is *stale*. Every timing port keeps a stale flag, set
+when the port goes down (lock lost, or a soft link reset of this end
+starting) and cleared when a PROBE_REPLY is taken on it.
+
+We never write the picker's counter. The timing port adds an 8-bit offset to
+it instead, and every user of the drift (the effective delay, the drift field
+of a PROBE_REPLY and the ``DRIFT`` register) sees the sum. A soft link reset
+clears the offset together with the counter. The stale flag travels to the
+far end in bit 15 of the reply's turnaround, which never reaches ``2^15``. We
+set it by moving the PROBE's arrival time back by ``2^15`` before the
+transmitter computes the turnaround, so the transmitter needs no special
+case.
+
+How a reply is used depends on the two flags (the table is in the Nobeoka-ROC
+interface specification, section Probes and link delay). The idea is that a
+stale end takes the far end's count as its own, because the far end still
+counts from a good zero, and both counts then share it. When the far end is
+stale as well, the prober keeps its own count and halves the round trip less
+twice that count, and the far end adopts the count at its own probe. A port
+with a good delay ignores the reply of a stale far end, because its own delay
+is still exact. Either way the port is not stale afterwards.
+
+For example, take a link of 6 cycles each way that has grown to 8 since the
+reset, with both counters at 2, so each end has ``DELAY`` 6 and an effective
+delay of 8. A soft link reset of the near end clears its counter, and the far
+receiver loses lock in the reset, so both ports are stale, and the near end
+would now read an effective delay of 6. The near end probes first. The far
+end is stale, so the near end takes ``DELAY`` = (16 - 2 x 0) / 2 = 8 and keeps
+its count of 0. The far end probes next, sees a near end that is no longer
+stale, sets its own count to 0 and takes ``DELAY`` = (16 - 2 x 0) / 2 = 8.
+As with the first probe after reset, the result is exact only when both
+directions have the same delay at the probe, and a picker move between the
+PROBE's arrival and the reply's arrival spoils it.
+
 Router
 ------
 
 Every port has an eight-packet data FIFO for packets going up and a
 four-packet command queue. A port sends XOFF at six data packets or two
-commands, which leaves room for the round trip (about 530 cycles in the worst
-case, under two packet times). The upstream port is chosen from the failover
-mask and stays until software or failover changes it. Upstream packets are
-served by weighted round-robin, with the local packet builder at weight 1 and
-each downstream port at the size of its subtree, so on a saturated tile every
-chip gets its share of the root link.
+commands, which leaves room for the round trip of under two packet times.
+The upstream port is chosen from the failover mask and stays until software
+or failover changes it. Upstream packets are served by weighted round-robin,
+with the local packet builder at weight 1 and each downstream port at the
+size of its subtree, so on a saturated tile every chip gets its share of the
+root link.
+
+A packet stays in its source (the local slot or a port's data FIFO) until a
+transmitter takes it, and a transmitter takes a packet only in the cycle in
+which it chooses that packet's start-of-packet. The router offers the granted
+packet to whichever port is upstream in that cycle. A packet waiting for XON,
+behind a K-group or behind another character is therefore not bound to a
+port yet, and after a route change it leaves on the new port ahead of every
+later packet of its source. We keep no holding register in the transmitter,
+because a packet parked there at a failover would stay bound to the old
+port, to be overtaken on the new port or lost with the dead line. The price
+is a combinational path from the router's queues through the transmitter's
+character choice into the 8b10b encoder. The transmitter also no longer sees
+a waiting packet by itself, so the router tells it (``m_tx_pending``) for the
+``XOFF_TIME`` counter.
+
+Hold is set by a ``ROUTE`` write with ``hold`` = 1. The configuration unit
+marks the reply to that write, and the router enters hold when the marked
+reply leaves the local slot, so it is the last packet on the old port. A held
+router sends nothing on its upstream port except its own ``FAILOVER`` report,
+but it keeps filling its FIFOs under flow control and keeps taking commands.
+The route control reads ``ROUTE`` in the cycle after a write and releases
+there when the write has ``hold`` = 0. The local slot then stays closed for
+six cycles and the data FIFOs are not served until the local source has sent a
+reply, so the release reply leads on the new port. The one exception is a
+local packet already waiting in the slot at a failover, which leaves first.
+
+Failover
+~~~~~~~~
+
+When the upstream receiver loses lock, or its port enters a soft link reset,
+after it had been locked, the route control moves to the next locked port of
+the mask (ascending, wrapping), enters hold and moves ``CMD_ENABLE`` to the
+new port. The upstream input is closed in that same cycle, because hold and
+the new port are seen only from the next edge. Two kinds of router-built
+packets follow, and on every port they go ahead of every other packet, flush
+marker first.
+
+Each port has one flush marker slot. A failover fills the slot of the port it
+leaves with the port it moves to, unless the port it leaves is in soft link
+reset. A second failover away from the same port before its marker has
+started overwrites the slot, because the newer marker follows everything the
+older one would have followed. Back-to-back failovers therefore leave one
+marker on every port left, and the markers chain from the old parent's port
+to the newest port. A slot is emptied when its transmitter takes the marker,
+at a soft link reset of its port, and at the release, which drops a marker
+that has not started. There is a single ``FAILOVER`` report with a port and a
+count. A failover while the report still waits moves it to the newest port
+and adds one to its count.
+
+For example, with mask {0, 1, 2} and the far ends of all three ports at
+XOFF, a chip that fails over from 0 to 1, 1 to 2, 2 to 0 and 0 to 2 holds the
+marker (old 0, new 2) on port 0, which replaced (0, 1), the marker (1, 2) on
+port 1, and the marker (2, 0) followed by the report with count 4 on port 2.
+The controller starts at the old parent's port 0, whose marker names port 2,
+the port of the report. It clears hold once that marker has arrived or the
+old parent reads ``FIFO_LEVEL`` zero for the chip.
+
+Only a packet that had started on the old line can be lost with it. The old
+parent counts it in ``ABORT``, except when the packet started after the
+parent's receiver had already lost lock.
+
+Configuration
+-------------
+
+The configuration unit takes one command at a time from the router's
+command queues. A command taken in cycle *n* executes in cycle *n* + 2, its
+reply enters the reply queue at the end of cycle *n* + 3, and the next
+command is taken from cycle *n* + 4 on. The extra cycle before execution is
+there because the status blocks register the clear and the read select once
+more near their counters.
+
+The reply queue has six entries. Outside hold a command is taken only while
+fewer than two ordinary replies wait, so the reply of the command in flight
+always finds room. The other four entries are kept for held commands.
+
+While the chip is held, the unit takes every command at once, whatever the
+queue holds, so the router's command queues keep draining and the releasing
+write always gets through. A command counts as held while ``ROUTE.hold`` is
+set or the router holds, up to the execution of the releasing write. The
+router drops its hold a few cycles after that write, so the unit remembers
+the release rather than waiting for it. A held command is executed when
+fewer than four held replies wait, and its reply stays parked until the
+release reply has left. Otherwise it is refused. It changes nothing, gets no
+reply and increments ``HOLD_REFUSED``. Held replies left from an earlier hold
+still count among the four. A held ``ROUTE`` write with ``hold`` = 1 does
+not mark its reply, so it starts no new hold.
+
+The release reply does not enter the queue. It waits in its own register
+together with the number of replies that were queued before the hold began,
+and it is offered once those have left. For example, a failover holds the
+chip while two read replies from before it still wait, because the router
+is not taking replies. The controller sends five ``SCRATCH`` writes and then
+the releasing write. The first four writes are executed and the fifth is
+refused, so ``HOLD_REFUSED`` goes up by one. The two earlier replies leave
+first, then the release reply, then the four write replies in order.
+
+A releasing write that comes while the reply of an earlier releasing write
+is still in its register replaces that reply, which is then never sent. This
+needs a failover right after a release.
 
 Verification
 ------------

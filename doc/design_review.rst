@@ -2,10 +2,12 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. Each row is a case they worked through that
-broke the plan, the fix now in the design, and the test or run that covers
-it. A second review of the plan added rows 14 to 19. "Not yet" means the
-covering test does not exist yet, and the README lists it.
+the requirements and the plan. Each of rows 1 to 19 is a case they worked
+through that broke the plan, the fix now in the design, and the test or run
+that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
+25 are serious faults found in the design after the RTL was written, in the
+same form. "Not yet" means the covering test does not exist yet, and the
+README lists it.
 
 .. list-table::
    :header-rows: 1
@@ -172,3 +174,71 @@ covering test does not exist yet, and the README lists it.
      - The command-enable bit moves with the upstream port in hardware, so
        software enables only the current upstream port.
      - ``review_cmd_enable_move``, ``router_failover``.
+   * - 20
+     - A packet that the link transmitter had already taken into its holding
+       register, waiting for XON or behind a K-group, stayed bound to the old
+       port at a failover. Later packets of its source overtook it on the new
+       port, or it was lost with the dead line.
+     - high
+     - The transmitter has no holding register and takes a packet only in
+       the cycle it chooses its start-of-packet, so a packet is bound to a
+       port only when it starts on the line. A waiting packet goes to the new
+       port ahead of every later packet of its source.
+     - ``router_design_failover_link`` (the router with the real transmitters, a packet waiting for XON and one behind K-groups at the failover), ``router_model_cex_6``. Tile test not yet written.
+   * - 21
+     - A second failover before the first flush marker had been sent
+       replaced that marker, so the old parent got no marker, and a
+       controller waiting for it waited for ever unless it read
+       ``FIFO_LEVEL``.
+     - high
+     - Every port has its own flush marker slot, filled by the failover that
+       leaves it, and a port left twice keeps the newer marker. One
+       ``FAILOVER`` report moves to the newest port and counts the failovers.
+     - ``router_design_failover_link`` (four failovers in one hold, and markers dropped at the release). Tile test not yet written.
+   * - 22
+     - Late, busy and missed summaries waited in a 16-entry queue while the
+       output was held, so those beyond 16 were lost, and one TRIG that
+       skipped IDs made up to 62 missed summaries at once.
+     - high
+     - The summaries are kept as one two-bit flag per trigger ID. A new
+       trigger writes the flags of every ID it covers in one cycle, and
+       waiting flags leave in ring order of ID, their order of arrival. Only
+       a flag whose ID comes round again, 128 IDs later, is replaced.
+     - ``matcher_design_flood`` (33 late or busy and 87 missed while held, a jump of 63 across the ID wrap), ``matcher_design_round`` (IDs that come round). Unit level only.
+   * - 23
+     - While a chip was held, replies waited in the two-entry reply queue.
+       Any command other than the releasing write could fill it and stall
+       configuration, and then the releasing write was never taken and the
+       chip stayed held.
+     - high
+     - A held chip takes every command. Up to four held commands are
+       executed and their replies wait, later ones are refused and counted
+       in ``HOLD_REFUSED``, and the releasing write is always executed, its
+       reply leaving ahead of the held replies.
+     - ``config_design_hold`` (unit level, with a model of the router's hold). Tile test not yet written.
+   * - 24
+     - After a relock or a soft link reset, one new probe did not restore
+       exact alignment, because the two ends' drift counters no longer
+       counted from a common starting point. Every sync through that link
+       was off by the picker moves that went uncounted.
+     - high
+     - A port is stale (``DELAY.stale``) from going down until it takes a
+       PROBE_REPLY, and sends the flag in bit 15 of the turnaround. A stale
+       end takes the far end's drift count as its own, and a port with a
+       good delay ignores a stale far end's reply, so one probe from each
+       stale end restores alignment when both directions have equal delay.
+     - ``timing_design_stale`` (unit level, relock and soft link reset of the own end and a stale far end's reply to a good port). The case of both ends stale is not exercised. Tile test not yet written.
+   * - 25
+     - The router tests of the route model's counterexamples 3 and 6 expected
+       rules that the specification did not state. Test 3 counted a data
+       packet arriving on the upstream port as ``HOP_KILL``, and test 6
+       expected the packet waiting at a failover right after the release
+       reply. Both failed against the design.
+     - medium
+     - The specification now decides both. A data packet on the upstream
+       port is dropped without a count, because ``HOP_KILL`` counts only the
+       hop limit. A packet that had not started on the line at a failover
+       leaves on the new port ahead of every later packet of its source and
+       may come before the release reply, so the controller does not rely
+       on reply-first after a failover. Both tests now expect these rules.
+     - ``router_model_cex_3``, ``router_model_cex_6``.

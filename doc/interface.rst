@@ -1068,8 +1068,11 @@ When the upstream receiver loses lock, or its port enters a soft link
 reset, after it had been locked, the chip moves to the next locked
 port of the failover mask in ascending order (wrapping), enters hold at once
 and sends an error report of class FAILOVER on the new port, which passes the
-hold. If no other port of the mask is locked, the chip waits in hold until
-one is. It also sends a flush marker as its last packet on the old port,
+hold. If no other port of the mask is locked, the chip enters hold at once
+and waits until one is, then moves to it as above. If its own upstream port
+locks again first, the chip stays on that port in hold and sends no report,
+so the controller, which sees the traffic of the chip's subtree stop, finds
+it by ``STATUS.hold`` and releases it with a ``ROUTE`` write. It also sends a flush marker as its last packet on the old port,
 where the transmitter still works. The flush marker and the FAILOVER report take different paths and can
 arrive in either order. The controller clears hold once it has seen both,
 or once it has the report and has read the old parent's ``FIFO_LEVEL`` for

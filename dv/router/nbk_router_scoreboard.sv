@@ -242,7 +242,11 @@ module nbk_router_scoreboard (
       int p = (up + i) % 4;
       if (failover_mask[p] && locked_now() [p] && next < 0) next = p;
     end
-    if (next < 0) return;
+    // With no other locked port of the mask the chip holds on its own port
+    if (next < 0) begin
+      hold_model = 1;
+      return;
+    end
     expected_change.push_back({2'(up), 2'(next)});
     expect_failovers++;
     unreported_failovers++;

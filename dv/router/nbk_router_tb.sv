@@ -1079,9 +1079,10 @@ module nbk_router_tb;
     u_scoreboard.final_checks();
   endtask
 
-  // Losing lock with no other port in the mask changes nothing. A data packet
-  // into the upstream port is dropped without a count, because HOP_KILL counts
-  // only the hop limit.
+  // Losing lock with no other port in the mask holds the chip on its port
+  // without a report until a ROUTE write releases it. A data packet into the
+  // upstream port is dropped without a count, because HOP_KILL counts only the
+  // hop limit.
   task automatic test_cex_no_backup();
     logic [6:0] chip;
     int         executed;
@@ -1095,7 +1096,7 @@ module nbk_router_tb;
     cycles(3000);
     `NBK_CHECK_EQ(upstream_valid, 1'b1, "upstream valid without a backup port");
     `NBK_CHECK_EQ(upstream_port, 2'd0, "upstream unchanged without a backup port");
-    `NBK_CHECK_EQ(hold_active, 1'b0, "no hold without a backup port");
+    `NBK_CHECK_EQ(hold_active, 1'b1, "hold without a backup port");
     `NBK_CHECK_EQ(u_scoreboard.seen_failovers, 0, "no failover without a backup port");
     executed = u_config.executed;
     rx_push(0, make_hit(0, 1, 7'd5, 5'd1));
@@ -1104,6 +1105,14 @@ module nbk_router_tb;
     `NBK_CHECK_EQ(int'(fifo_level[3:0]), 0, "hit into the upstream port not queued");
     `NBK_CHECK_EQ(u_config.executed, executed, "hit into the upstream port not executed");
     rx_locked[0] = 1;
+    cycles(3000);
+    `NBK_CHECK_EQ(hold_active, 1'b1, "hold kept after the upstream port relocks");
+    `NBK_CHECK_EQ(u_scoreboard.seen_failovers, 0, "no failover after the upstream port relocks");
+    executed = u_config.executed;
+    send_command(0, chip, 1, NBK_REG_ROUTE, 32'h001);
+    wait_executed(executed + 1);
+    cycles(100);
+    `NBK_CHECK_EQ(hold_active, 1'b0, "hold cleared by the ROUTE write");
     drain();
     u_scoreboard.final_checks();
   endtask

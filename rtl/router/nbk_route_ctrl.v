@@ -116,6 +116,7 @@ module nbk_route_ctrl #(
   wire released = write_reg && !hold && hold_reg;
   wire lost = valid_reg && seen_up_reg && !port_up[port_reg];
   wire failover = !write_reg && lost && successor_found;
+  wire stranded = !write_reg && lost && !successor_found;
 
   always @* begin
     hold_next  = hold_reg;
@@ -123,7 +124,7 @@ module nbk_route_ctrl #(
     if (mark_sent && hold) begin
       hold_next = 1'b1;
     end
-    if (failover) begin
+    if (failover || stranded) begin
       hold_next = 1'b1;
     end
     if (released) begin
