@@ -29,6 +29,19 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --suppress-warnings $(NBK_ROOT)/rtl/include/nbk_defs.vh
 
+# Both of the flow's ABC scripts end in buffer -c, which gives every net with
+# more than ten loads its own buffer tree. That made about half of the cells
+# buffers, so mapping goes through syn/synth.tcl with syn/abc.script, which
+# maps and sizes without buffering. Buffers are placed later by repair_design.
+export SYNTH_SCRIPT = $(NBK_ROOT)/syn/synth.tcl
+export NBK_ABC_SCRIPT = $(NBK_ROOT)/syn/abc.script
+
+# Units are synthesized one by one, which keeps every ABC run small and gives
+# the cells per unit. Modules under about 1,000 NAND2 equivalents, such as
+# counters and small FIFOs, are flattened into their parent.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+
 # Hit buffer macros
 SRAM_MACRO = RM_IHPSG13_1P_1024x64_c2_bm_bist
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

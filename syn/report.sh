@@ -55,9 +55,10 @@ hold_fast=$(timing_value "$fast" hold_slack)
 
 echo "Summary"
 if [ "$mode" = synth ]; then
-  cells=$(awk '$NF == "cells" { print $1; exit }' "$source_file" 2>/dev/null)
-  area=$(awk '/Chip area for module/ { print $NF; exit }' "$source_file" 2>/dev/null)
-  macros=$(awk '/RM_IHPSG13_1P_1024x64_c2_bm_bist/ { print $1; exit }' "$source_file" 2>/dev/null)
+  # The last counts of a hierarchical stat are the whole design's
+  cells=$(awk 'NF == 3 && $NF == "cells" { count = $1 } END { print count }' "$source_file" 2>/dev/null)
+  area=$(awk '/Chip area for top module/ { print $NF; exit }' "$source_file" 2>/dev/null)
+  macros=$(awk '/RM_IHPSG13_1P_1024x64_c2_bm_bist/ { count = $1 } END { print count }' "$source_file" 2>/dev/null)
   figure "cells" "$cells"
   figure "area_um2" "$area"
   figure "sram_macros" "$macros"
@@ -73,12 +74,43 @@ figure "setup_slack_slow_ns" "$setup_slow"
 figure "hold_slack_fast_ns" "$hold_fast"
 figure "setup_slack_fast_ns" "$setup_fast"
 figure "hold_slack_slow_ns" "$hold_slow"
+if [ "$mode" = synth ]; then
+  for corner in fast slow; do
+    file=$fast
+    [ $corner = slow ] && file=$slow
+    figure "hold_cells_added_$corner" "$(timing_value "$file" hold_cells_added)"
+    figure "hold_slack_${corner}_repaired_ns" "$(timing_value "$file" hold_slack_repaired)"
+    figure "setup_slack_${corner}_repaired_ns" "$(timing_value "$file" setup_slack_after_hold_repair)"
+  done
+fi
 echo
 
 slack_check "setup slack at slow" "$setup_slow"
 slack_check "hold slack at fast" "$hold_fast"
 slack_check "setup slack at fast" "$setup_fast"
 slack_check "hold slack at slow" "$hold_slow"
+if [ "$mode" = synth ]; then
+  slack_check "hold slack at fast after hold repair" "$(timing_value "$fast" hold_slack_repaired)"
+  slack_check "hold slack at slow after hold repair" "$(timing_value "$slow" hold_slack_repaired)"
+fi
+
+if [ "$mode" = synth ]; then
+  echo "Cells per unit"
+  if ! awk -f "$(dirname "$0")/units.awk" "$source_file"; then
+    echo "  MISSING"
+    status=1
+  fi
+  echo
+fi
+
+echo "Worst setup slack per unit at slow (ns)"
+if grep -q " unit_setup_slack " "$slow" 2>/dev/null; then
+  awk '$2 == "unit_setup_slack" { printf "  %8s  %s\n", $4, $3 }' "$slow"
+else
+  echo "  MISSING"
+  status=1
+fi
+echo
 
 echo "Worst setup paths at slow (slack ns, start -> end)"
 paths "$slow" max

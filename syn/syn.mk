@@ -40,17 +40,19 @@ flow-tools:
 	fi
 
 RTL_SOURCES := $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh)
-FLOW_INPUTS := $(RTL_SOURCES) syn/config.mk syn/constraint.sdc
+FLOW_INPUTS := $(RTL_SOURCES) syn/config.mk syn/constraint.sdc syn/synth.tcl syn/abc.script
 
 # Synthesis into $(1) at $(2) channels. A run starts clean because the flow
 # does not notice a changed setting.
 define flow_synth
 	@rm -rf $(1) && mkdir -p $(1)
 	@echo "synth: nbk_chip with NUM_CHANNELS=$(2)"
-	@if ! $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(1) NBK_CHANNELS=$(2) \
+	@start=$$(date +%s); \
+	if ! $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(1) NBK_CHANNELS=$(2) \
 	    NUM_CORES=$(SYN_CORES) synth > $(1)/flow.log 2>&1; then \
 	  tail -n 30 $(1)/flow.log; echo "synth: FAILED, see $(1)/flow.log"; exit 1; \
-	fi
+	fi; \
+	echo "synth: flow took $$(( $$(date +%s) - start )) s"
 endef
 
 # Synthesis and static timing

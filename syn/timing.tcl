@@ -19,11 +19,12 @@ if {$routed} {
   link_design nbk_chip
   read_sdc $::env(TIMING_SDC)
 
-  # Synthesis leaves nets with over a thousand loads, the reset among them,
-  # which would swamp every other path. They are buffered here as the flow
-  # does after placement, with no wire load.
+  # Synthesis maps without buffers and leaves nets with thousands of loads,
+  # the reset among them. Plain repair_design buffers by location and does
+  # little before placement, so its gain-based pre-placement mode is used.
+  # Wires are estimated by the library's wire-load model only.
   set_max_fanout 16 [current_design]
-  repair_design
+  repair_design -pre_placement
 }
 
 set corner $::env(TIMING_CORNER)
@@ -61,9 +62,46 @@ foreach delay {max min} {
     puts $out "$corner $delay path $slack $start -> $end"
   }
 }
-close $out
+
+# Worst setup slack per unit, from every flop and macro data pin and every
+# output. A unit is the first level of the endpoint's name with instance
+# indices folded, so the 64 channels count as one.
+set unit_slack [dict create]
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {$slack eq "INF"} {
+    continue
+  }
+  set name [get_full_name $pin]
+  regsub {/[^/]*$} $name {} instance
+  if {[string first / $instance] < 0} {
+    set unit top
+  } else {
+    regsub {/.*} $instance {} unit
+    regsub -all {\[[0-9]+\]} $unit {[*]} unit
+  }
+  if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+    dict set unit_slack $unit $slack
+  }
+}
+foreach unit [lsort [dict keys $unit_slack]] {
+  puts $out "$corner unit_setup_slack $unit [format %.3f [dict get $unit_slack $unit]]"
+}
 
 # Full reports of the worst setup and hold paths
 report_checks -path_delay max -fields {slew capacitance fanout} -digits 3 \
   > $::env(TIMING_OUT).max_path
 report_checks -path_delay min -digits 3 > $::env(TIMING_OUT).min_path
+
+# Hold repair
+# Hold is timed here on an ideal clock. The flow inserts delay cells for hold
+# after clock tree synthesis, so we run that repair last to show that what
+# fails can be fixed that way. The figures above stay the unrepaired ones.
+if {!$routed} {
+  set before [llength [get_cells *]]
+  repair_timing -hold
+  puts $out "$corner hold_cells_added [expr {[llength [get_cells *]] - $before}]"
+  puts $out "$corner hold_slack_repaired [format %.3f [worst_slack -min]]"
+  puts $out "$corner setup_slack_after_hold_repair [format %.3f [worst_slack -max]]"
+}
+close $out

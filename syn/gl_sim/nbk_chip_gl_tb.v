@@ -13,17 +13,17 @@ module nbk_chip_gl_tb;
   localparam [9:0] COMMA_PLUS = 10'b1100000101;
   localparam integer MIN_COMMAS = 20;
 
-  reg                     clk;
-  reg                     rst_n;
-  reg  [  CHANNELS-1:0]   disc;
-  reg  [  CHANNELS-1:0]   adc_done;
-  reg  [CHANNELS*8-1:0]   adc_code;
-  reg  [     PORTS-1:0]   link_rx;
-  wire [  CHANNELS-1:0]   adc_start;
-  wire [     PORTS-1:0]   link_tx;
-  wire [  CHANNELS-1:0]   fe_channel_enable;
-  wire [CHANNELS*4-1:0]   fe_threshold_trim;
-  wire [           7:0]   fe_test_pulse_level;
+  reg                   clk;
+  reg                   rst_n;
+  reg  [  CHANNELS-1:0] disc;
+  reg  [  CHANNELS-1:0] adc_done;
+  reg  [CHANNELS*8-1:0] adc_code;
+  reg  [     PORTS-1:0] link_rx;
+  wire [  CHANNELS-1:0] adc_start;
+  wire [     PORTS-1:0] link_tx;
+  wire [  CHANNELS-1:0] fe_channel_enable;
+  wire [CHANNELS*4-1:0] fe_threshold_trim;
+  wire [           7:0] fe_test_pulse_level;
 
   nbk_chip dut (
       .clk                (clk),
@@ -65,9 +65,26 @@ module nbk_chip_gl_tb;
     if (out_of_reset && ^outputs === 1'bx) begin
       errors = errors + 1;
       if (errors <= 10) begin
-        $display("ERROR cycle %0d: unknown output adc_start=%b link_tx=%b enable=%b trim=%h level=%h",
-                 cycle, adc_start, link_tx, fe_channel_enable, fe_threshold_trim,
-                 fe_test_pulse_level);
+        $display(
+            "ERROR cycle %0d: unknown output adc_start=%b link_tx=%b enable=%b trim=%h level=%h",
+            cycle, adc_start, link_tx, fe_channel_enable, fe_threshold_trim, fe_test_pulse_level);
+      end
+    end
+  end
+
+  // Reset values
+  // No command reaches the chip and no discriminator fires, so the front-end
+  // outputs keep the register reset values and no conversion starts.
+  always @(negedge clk) begin
+    if (out_of_reset && (adc_start !== {CHANNELS{1'b0}} ||
+                         fe_channel_enable !== {CHANNELS{1'b1}} ||
+                         fe_threshold_trim !== {CHANNELS * 4{1'b0}} ||
+                         fe_test_pulse_level !== 8'h00)) begin
+      errors = errors + 1;
+      if (errors <= 10) begin
+        $display(
+            "ERROR cycle %0d: output off its reset value adc_start=%b enable=%b trim=%h level=%h",
+            cycle, adc_start, fe_channel_enable, fe_threshold_trim, fe_test_pulse_level);
       end
     end
   end
@@ -90,13 +107,13 @@ module nbk_chip_gl_tb;
 
   initial begin
     for (port = 0; port < PORTS; port = port + 1) begin
-      shift[port] = 10'd0;
-      last_bit[port] = 1'bx;
-      phase[port] = -1;
-      bit_pos[port] = -1;
-      commas[port] = 0;
-      symbols[port] = 0;
-      bad[port] = 0;
+      shift[port]     = 10'd0;
+      last_bit[port]  = 1'bx;
+      phase[port]     = -1;
+      bit_pos[port]   = -1;
+      commas[port]    = 0;
+      symbols[port]   = 0;
+      bad[port]       = 0;
       disparity[port] = 0;
     end
   end
@@ -146,21 +163,29 @@ module nbk_chip_gl_tb;
         disparity[which] = -1;
       end else if (ones != 5) begin
         bad[which] = bad[which] + 1;
-        $display("ERROR port %0d: symbol %b breaks the running disparity", which,
-                 shift[which]);
+        $display("ERROR port %0d: symbol %b breaks the running disparity", which, shift[which]);
       end
     end
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    disc = {CHANNELS{1'b0}};
+    rst_n    = 1'b0;
+    disc     = {CHANNELS{1'b0}};
     adc_done = {CHANNELS{1'b0}};
     adc_code = {CHANNELS * 8{1'b0}};
-    link_rx = {PORTS{1'b0}};
+    link_rx  = {PORTS{1'b0}};
 
     repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
+
+    // In reset every output is known and the lines and conversion starts
+    // are low
+    @(negedge clk);
+    if (^outputs === 1'bx || link_tx !== {PORTS{1'b0}} || adc_start !== {CHANNELS{1'b0}}) begin
+      errors = errors + 1;
+      $display("ERROR in reset: adc_start=%b link_tx=%b enable=%b trim=%h level=%h", adc_start,
+               link_tx, fe_channel_enable, fe_threshold_trim, fe_test_pulse_level);
+    end
+    rst_n = 1'b1;
 
     // The reset synchronizer and the registered outputs need a few edges
     repeat (4) @(posedge clk);
@@ -169,8 +194,8 @@ module nbk_chip_gl_tb;
     repeat (RUN_CYCLES) @(posedge clk);
 
     for (port = 0; port < PORTS; port = port + 1) begin
-      $display("port %0d: %0d symbols, %0d commas, %0d disparity errors", port,
-               symbols[port], commas[port], bad[port]);
+      $display("port %0d: %0d symbols, %0d commas, %0d disparity errors", port, symbols[port],
+               commas[port], bad[port]);
       if (commas[port] < MIN_COMMAS || bad[port] != 0) begin
         errors = errors + 1;
         $display("ERROR port %0d: no clean idle stream on link_tx", port);

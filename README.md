@@ -88,6 +88,9 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
+| setup slack at 64 MHz before layout, slow corner | not negative | +5.41 ns | `make synth` |
+| hold slack before layout, fast corner | not negative | -0.25 ns unrepaired, +0.002 ns after the flow's hold repair | `make synth` |
+| gate-level netlist at 8 channels, from X | outputs known after reset, clean idle links | passes | `make gl-sim` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 11 and 14, no counterexample | `make formal` |
@@ -149,9 +152,22 @@ test or a weakness, with its reason.
 - The tile reference model has no cross, periodic or injection sources and
   no drop runs, and it counts a summary's hits as sample packets (the tile
   tests use single-sample hits, where both readings agree).
-- Tile tests not yet written: TRIG bit flips with a route change, failover at
-  tile level, 2^24 marker and full-buffer cases, routes over 15 hops,
-  conversions ending at the deadline.
+- Tile tests not yet written: 2^24 marker and full-buffer cases, conversions
+  ending at the deadline.
+- The route tests (`tile_route_change`, `tile_failover`, `tile_trig_route`,
+  `tile_repick_relock`, `tile_hop_loop`, and with `TILE_TARGETS=1` the
+  4 x 4 and 2 x 10 runs of `make route-target`) have not yet been run to a
+  result, so none of them is known to pass. Verilator accepts them in the
+  2 x 2 bench. Their failover loss check lets a packet be lost only when an
+  independent receiver on the chip's own transmitter saw it still on the
+  dead line at the cut or starting after it, and it expects the old
+  parent's `ABORT` to count exactly the packets in progress at its receiver
+  at the cut. A packet that the chip starts on the dead line before either
+  receiver has lost lock is not covered by the specification's count rule,
+  and the test allows it to be lost without a count.
+- `tile_hop_loop` predicts `HOP_KILL` only for a command that has at least
+  one port to be forwarded on. The specification does not say whether a
+  command over the hop limit with no forwarding port is counted.
 - Loopback and PRBS modes are tested only by the link designer's smoke test,
   not by the link testbench.
 - The channel controller's only unit test was written with its RTL, so it is
@@ -166,27 +182,40 @@ test or a weakness, with its reason.
 - A late, busy or missed summary still waiting when its trigger ID comes
   round again, 128 IDs later, is replaced by the newer one, as the
   specification states. The matcher testbench written from the specification
-  still models the older 16-entry queue, so it forgives a lost flagged
-  summary beyond 14 outstanding and does not check their order; the design
-  testbench's flood and round tests do check both.
+  forgives only that loss and checks that flagged summaries leave in ID
+  order (`matcher_flood` has 51 waiting at once). Where an ID comes round
+  with the same flag as its waiting summary, the bench takes the first one
+  to leave as the older, so it would report a false missing summary if the
+  older was the one lost. No matcher test reaches that case.
 - Commands during hold are tested at unit level only
   (`config_design_hold`, with a model of the router's hold). No tile test
   sends commands to a held chip yet. A releasing write whose predecessor's
   reply has not left (a failover right after a release) replaces that reply.
-- Timing at 64 MHz is not signed off. `make synth` has not completed at full
-  size. A pre-layout run at 8 channels found -15.2 ns on the command decode
-  into the per-channel counters, which the configuration unit now pipelines;
-  the run has not been repeated. The chip is about 261,000 cells at 8
-  channels (about half of them buffers from mapping), far past 40,000, so
-  `make pnr` lays it out unit by unit. Only the hit buffer has been routed
-  (0 router DRC violations), and its final checks did not complete.
+- Timing at 64 MHz is met before layout only, so it is not signed off.
+  `make synth` times the 64-channel netlist on an ideal clock with the
+  library's wire-load estimates, after `repair_design` has buffered it.
+  Setup has +5.41 ns at the slow corner and +9.48 ns at the fast corner (the
+  configuration unit, which missed by 15.2 ns in an earlier 8-channel run,
+  now has +8.87 ns). Hold fails only into the SRAM macros' data and address
+  inputs (-0.25 ns at the fast corner, -0.60 ns at the slow corner). These
+  need the delay cells that the flow's hold repair inserts after clock tree
+  synthesis. Run on the netlist, that repair closes both corners with about
+  200 cells. Each corner is timed on its own copy of the netlist, buffered
+  separately, so the two corners do not see exactly the same buffers.
+- The chip is about 397,000 cells (6.06 mm² with both SRAM macros), far
+  past 40,000 and far more than the 1,760 by 900 µm die set for the whole
+  chip in the flow configuration, so `make pnr` lays it out unit by unit.
+  Only the hit buffer has been routed (0 router DRC violations), and its
+  final checks did not complete. `make pnr` has not been run since
+  synthesis stopped letting ABC insert buffers.
+- `make gl-sim` checks only that the 8-channel netlist, started from X,
+  drives known reset values during and after reset and sends a clean idle
+  stream on every link it hears back. No hit, command or packet passes
+  through the netlist.
 - The merge's low-water mark trails `now - HORIZON` by up to five cycles on
   a quiet chip, because the bound at the top of the merge tree is the release
   key of the cycle its pair registers were loaded. It is never newer than
-  the true mark. Timing of the merge tree has been estimated only from a
-  generic mapping to the slow-corner cells without buffering, where the
-  worst register-to-register path missed by about 1 ns through unbuffered
-  nets of fanout 150. `make synth` has not been run on it.
+  the true mark.
 - Nothing leaves the merge tree before step 7 of `merge_order`, so depth 11
   sees only four records, and the planted `merge_early_release` fault of
   `make formal-faults` is not caught at that depth (nor at depth 10). Depth
