@@ -93,14 +93,14 @@ SELECTED_TESTS := $(if $(T),$(T),$(TESTS))
 # make's job server, so JOBS bounds the compilers running at once.
 OUTPUT_GROUPS ?= $(JOBS)
 
-.PHONY: all lint lint-common elab elab-selftest test list-tests coverage model format format-check clean FORCE
+.PHONY: all lint lint-common lint-format elab elab-selftest test list-tests coverage model format format-check clean FORCE
 FORCE:
 
 all: lint test elab
 
 # Lint
 
-lint: lint-common
+lint: lint-common lint-format
 	@if [ -z "$(SHIPPED)" ]; then \
 	  echo "lint: FAILED, no shipped build list rtl/nbk_*.f"; exit 1; \
 	fi
@@ -273,8 +273,21 @@ model:
 mutants:
 	@$(PYTHON) scripts/mutants.py run
 
-# Verible formatting of the RTL, not part of CI
+# Verible formatting. make lint checks every RTL source and checker.
 FORMAT_FILES := $(wildcard rtl/*/*.v rtl/*/*.sv dv/*/*.sv)
+RTL_FORMAT_FILES := $(wildcard rtl/*/*.v rtl/*/*.sv)
+VERIBLE_FORMAT ?= verible-verilog-format
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: FAILED, $(VERIBLE_FORMAT) not found"; exit 1; }
+	@status=0; \
+	for file in $(RTL_FORMAT_FILES); do \
+	  if ! $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file > /dev/null 2>&1; then \
+	    echo "lint: $$file is not formatted (make format)"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED, formatting"; else echo "lint: Verible format of $(words $(RTL_FORMAT_FILES)) RTL files clean"; fi; \
+	exit $$status
 
 format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(FORMAT_FILES)

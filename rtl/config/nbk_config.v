@@ -281,10 +281,7 @@ module nbk_config #(
   reg idle_reg;
   // The queue's own ready is only read by its checker, the counts decide
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire reply_room;
-`pragma diagnostic pop
   // verilator lint_on UNUSEDSIGNAL
   wire cmd_fire = s_cmd_valid && s_cmd_ready;
 
@@ -709,8 +706,8 @@ module nbk_config #(
       default:        answer_data = answer_entry_reg[REPLY_DATA_LO+:NBK_REG_W];
     endcase
 
-    queue_entry                            = answer_entry_reg;
-    queue_entry[REPLY_DATA_LO+:NBK_REG_W]  = answer_data;
+    queue_entry                           = answer_entry_reg;
+    queue_entry[REPLY_DATA_LO+:NBK_REG_W] = answer_data;
   end
 
   // Reply queue. Ordinary replies take at most REPLY_DEPTH entries and held

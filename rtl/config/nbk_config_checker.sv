@@ -64,7 +64,7 @@ module nbk_config_checker (
   wire        cmd_write = s_cmd_data[NBK_CMD_WRITE];
 
   // Streams. A newer release reply may replace a waiting one.
-  wire release_replaced = answer_valid_reg && answer_release_reg && release_valid_reg;
+  wire        release_replaced = answer_valid_reg && answer_release_reg && release_valid_reg;
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_reply_valid && !m_reply_ready && !release_replaced |=> m_reply_valid &&
@@ -104,9 +104,9 @@ module nbk_config_checker (
     logic [7:0] addr;
     bit releasing;
   } expected_t;
-  expected_t expected_queue[$];
-  logic [7:0] reply_addr;
-  int in_flight;
+  expected_t       expected_queue[$];
+  logic      [7:0] reply_addr;
+  int              in_flight;
 
   assign reply_addr = m_reply_payload[NBK_REPLY_ADDR_HI-PAYLOAD_LO:NBK_REPLY_ADDR_LO-PAYLOAD_LO];
 
@@ -165,8 +165,12 @@ module nbk_config_checker (
   // Hold: the queue limits, and a held chip always takes the next command
   assert property (@(posedge clk) disable iff (rst || !reset_seen) held_count_reg <= 3'd4 &&
                    reply_count - held_count_reg <= 3'd2)
-  else $error("nbk_config: %0d held and %0d ordinary replies queued", held_count_reg,
-              reply_count - held_count_reg);
+  else
+    $error(
+        "nbk_config: %0d held and %0d ordinary replies queued",
+        held_count_reg,
+        reply_count - held_count_reg
+    );
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       idle_reg && held_now |-> s_cmd_ready)
@@ -236,41 +240,41 @@ module nbk_config_checker (
 endmodule
 
 bind nbk_config nbk_config_checker u_config_checker (
-    .clk               (clk),
-    .rst               (rst),
-    .s_cmd_valid       (s_cmd_valid),
-    .s_cmd_ready       (s_cmd_ready),
-    .s_cmd_data        (s_cmd_data),
-    .s_cmd_port        (s_cmd_port),
-    .m_reply_valid     (m_reply_valid),
-    .m_reply_ready     (m_reply_ready),
-    .m_reply_payload   (m_reply_payload),
-    .m_reply_port_valid(m_reply_port_valid),
-    .m_reply_port      (m_reply_port),
-    .m_reply_hold_mark (m_reply_hold_mark),
-    .upstream_change   (upstream_change),
-    .upstream_old      (upstream_old),
-    .upstream_new      (upstream_new),
-    .upstream_valid_reg(upstream_valid_reg),
-    .route_write       (route_write),
-    .probe_request     (probe_request),
-    .probe_all_request (probe_all_request),
-    .clear_counters    (clear_counters),
-    .cfg_cmd_enable    (cfg_cmd_enable),
-    .cfg_port_mode     (cfg_port_mode),
-    .test_time_left_reg(test_time_left_reg),
-    .port_soft_reset   (port_soft_reset),
-    .answer_valid_reg  (answer_valid_reg),
-    .reply_room        (reply_room),
-    .hold_active       (hold_active),
-    .held_now          (held_now),
-    .idle_reg          (idle_reg),
-    .execute_valid_reg (execute_valid_reg),
-    .execute_refuse_reg(execute_refuse_reg),
+    .clk                (clk),
+    .rst                (rst),
+    .s_cmd_valid        (s_cmd_valid),
+    .s_cmd_ready        (s_cmd_ready),
+    .s_cmd_data         (s_cmd_data),
+    .s_cmd_port         (s_cmd_port),
+    .m_reply_valid      (m_reply_valid),
+    .m_reply_ready      (m_reply_ready),
+    .m_reply_payload    (m_reply_payload),
+    .m_reply_port_valid (m_reply_port_valid),
+    .m_reply_port       (m_reply_port),
+    .m_reply_hold_mark  (m_reply_hold_mark),
+    .upstream_change    (upstream_change),
+    .upstream_old       (upstream_old),
+    .upstream_new       (upstream_new),
+    .upstream_valid_reg (upstream_valid_reg),
+    .route_write        (route_write),
+    .probe_request      (probe_request),
+    .probe_all_request  (probe_all_request),
+    .clear_counters     (clear_counters),
+    .cfg_cmd_enable     (cfg_cmd_enable),
+    .cfg_port_mode      (cfg_port_mode),
+    .test_time_left_reg (test_time_left_reg),
+    .port_soft_reset    (port_soft_reset),
+    .answer_valid_reg   (answer_valid_reg),
+    .reply_room         (reply_room),
+    .hold_active        (hold_active),
+    .held_now           (held_now),
+    .idle_reg           (idle_reg),
+    .execute_valid_reg  (execute_valid_reg),
+    .execute_refuse_reg (execute_refuse_reg),
     .execute_release_reg(execute_release_reg),
-    .answer_release_reg(answer_release_reg),
-    .offer_release     (offer_release),
-    .release_valid_reg (release_valid_reg),
-    .held_count_reg    (held_count_reg),
-    .reply_count       (reply_count)
+    .answer_release_reg (answer_release_reg),
+    .offer_release      (offer_release),
+    .release_valid_reg  (release_valid_reg),
+    .held_count_reg     (held_count_reg),
+    .reply_count        (reply_count)
 );

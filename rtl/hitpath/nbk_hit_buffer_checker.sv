@@ -31,7 +31,9 @@ module nbk_hit_buffer_checker (
   ))
   else $error("nbk_hit_buffer: output changed while held");
 
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$isunknown({m_rec_valid, oldest_valid}))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$isunknown(
+      {m_rec_valid, oldest_valid}
+  ))
   else $error("nbk_hit_buffer: unknown output valid");
 
   // Occupancy

@@ -102,20 +102,20 @@ module nbk_matcher (
   output wire stale_event;
 
   // Epochs
-  wire                    freeze;
-  wire                    marker_read;
-  wire [ NBK_EPOCH_W-1:0] current_epoch = epoch;
-  wire [   PENDING_W-1:0] pending;
-  wire                    skip_active;
-  wire [  NBK_TIME_W-1:0] shift_one;
-  wire [  NBK_TIME_W-1:0] shift_two;
-  wire [  NBK_TIME_W-1:0] shift_three;
-  wire                    first_start_valid;
-  wire [  NBK_TIME_W-1:0] first_start;
-  wire                    read_start_valid;
-  wire [  NBK_TIME_W-1:0] read_start;
-  wire                    stale_sync;
-  wire [ NBK_EPOCH_W-1:0] stale_epoch;
+  wire                   freeze;
+  wire                   marker_read;
+  wire [NBK_EPOCH_W-1:0] current_epoch = epoch;
+  wire [  PENDING_W-1:0] pending;
+  wire                   skip_active;
+  wire [ NBK_TIME_W-1:0] shift_one;
+  wire [ NBK_TIME_W-1:0] shift_two;
+  wire [ NBK_TIME_W-1:0] shift_three;
+  wire                   first_start_valid;
+  wire [ NBK_TIME_W-1:0] first_start;
+  wire                   read_start_valid;
+  wire [ NBK_TIME_W-1:0] read_start;
+  wire                   stale_sync;
+  wire [NBK_EPOCH_W-1:0] stale_epoch;
 
   nbk_matcher_epochs u_epochs (
       .clk              (clk),
@@ -160,67 +160,67 @@ module nbk_matcher (
   end
 
   // Trigger table
-  wire [      SLOTS-1:0] window_valid;
+  wire [           SLOTS-1:0] window_valid;
   wire [SLOTS*NBK_TIME_W-1:0] window_lo;
   wire [SLOTS*NBK_TIME_W-1:0] window_hi;
-  wire [SLOTS*SLOTS-1:0] older;
-  wire                   retire_valid;
-  wire                   retire_take;
-  wire [NBK_TRIG_ID_W-1:0] retire_id;
-  wire [NBK_SUM_HITS_W-1:0] retire_hits;
-  wire [NBK_SUM_DROPS_W-1:0] retire_drops;
-  wire                   request_valid;
-  wire [NBK_TRIG_ID_W-1:0] request_first;
-  wire [NBK_TRIG_ID_W-1:0] request_id;
-  wire                   request_missed;
-  wire                   request_late;
-  wire                   request_busy;
-  wire                   count_hit;
-  wire [       SLOT_W-1:0] count_slot;
-  wire                   count_run;
-  wire [        SLOTS-1:0] count_mask;
-  wire [NBK_RUN_COUNT_W-1:0] count_value;
-  reg  [   NBK_TIME_W-1:0] decided_reg;
+  wire [     SLOTS*SLOTS-1:0] older;
+  wire                        retire_valid;
+  wire                        retire_take;
+  wire [   NBK_TRIG_ID_W-1:0] retire_id;
+  wire [  NBK_SUM_HITS_W-1:0] retire_hits;
+  wire [ NBK_SUM_DROPS_W-1:0] retire_drops;
+  wire                        request_valid;
+  wire [   NBK_TRIG_ID_W-1:0] request_first;
+  wire [   NBK_TRIG_ID_W-1:0] request_id;
+  wire                        request_missed;
+  wire                        request_late;
+  wire                        request_busy;
+  wire                        count_hit;
+  wire [          SLOT_W-1:0] count_slot;
+  wire                        count_run;
+  wire [           SLOTS-1:0] count_mask;
+  wire [ NBK_RUN_COUNT_W-1:0] count_value;
+  reg  [      NBK_TIME_W-1:0] decided_reg;
 
   nbk_matcher_table u_table (
-      .clk                 (clk),
-      .rst                 (rst),
-      .readout             (readout),
-      .latency             (latency),
-      .pre                 (pre),
-      .post                (post),
-      .s_trig_valid        (s_trig_valid),
-      .s_trig_id           (s_trig_id),
-      .s_trig_time         (s_trig_time),
-      .s_trig_age          (s_trig_age),
-      .sync_load           (sync_load),
-      .sync_delta          (sync_delta),
-      .decided             (decided_reg),
-      .retire_enable       (!freeze && !skip_active),
-      .retire_take         (retire_take),
-      .hit_valid           (count_hit),
-      .hit_slot            (count_slot),
-      .run_valid           (count_run),
-      .run_mask            (count_mask),
-      .run_count           (count_value),
-      .window_valid        (window_valid),
-      .window_lo           (window_lo),
-      .window_hi           (window_hi),
-      .older               (older),
-      .retire_valid        (retire_valid),
-      .retire_id           (retire_id),
-      .retire_hits         (retire_hits),
-      .retire_drops        (retire_drops),
-      .request_valid       (request_valid),
-      .request_first       (request_first),
-      .request_id          (request_id),
-      .request_missed      (request_missed),
-      .request_late        (request_late),
-      .request_busy        (request_busy),
-      .trig_accepted_event (trig_accepted_event),
-      .trig_late_event     (trig_late_event),
-      .trig_busy_event     (trig_busy_event),
-      .trig_missed_event   (trig_missed_event)
+      .clk                (clk),
+      .rst                (rst),
+      .readout            (readout),
+      .latency            (latency),
+      .pre                (pre),
+      .post               (post),
+      .s_trig_valid       (s_trig_valid),
+      .s_trig_id          (s_trig_id),
+      .s_trig_time        (s_trig_time),
+      .s_trig_age         (s_trig_age),
+      .sync_load          (sync_load),
+      .sync_delta         (sync_delta),
+      .decided            (decided_reg),
+      .retire_enable      (!freeze && !skip_active),
+      .retire_take        (retire_take),
+      .hit_valid          (count_hit),
+      .hit_slot           (count_slot),
+      .run_valid          (count_run),
+      .run_mask           (count_mask),
+      .run_count          (count_value),
+      .window_valid       (window_valid),
+      .window_lo          (window_lo),
+      .window_hi          (window_hi),
+      .older              (older),
+      .retire_valid       (retire_valid),
+      .retire_id          (retire_id),
+      .retire_hits        (retire_hits),
+      .retire_drops       (retire_drops),
+      .request_valid      (request_valid),
+      .request_first      (request_first),
+      .request_id         (request_id),
+      .request_missed     (request_missed),
+      .request_late       (request_late),
+      .request_busy       (request_busy),
+      .trig_accepted_event(trig_accepted_event),
+      .trig_late_event    (trig_late_event),
+      .trig_busy_event    (trig_busy_event),
+      .trig_missed_event  (trig_missed_event)
   );
 
   // Late, busy and missed summaries, one flag per trigger ID
@@ -256,10 +256,7 @@ module nbk_matcher (
 
   // The queue's ready already tells whether it is full
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire [OUT_COUNT_W-1:0] out_count;
-`pragma diagnostic pop
   // verilator lint_on UNUSEDSIGNAL
 
   nbk_fifo #(
@@ -294,8 +291,8 @@ module nbk_matcher (
   wire [3:0] strike;
 
   // Stage 1: record as read
-  reg                  s1_valid_reg;
-  reg  [NBK_REC_W-1:0] s1_data_reg;
+  reg s1_valid_reg;
+  reg [NBK_REC_W-1:0] s1_data_reg;
 
   wire [KIND_W-1:0] s1_kind = s1_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
   wire [NBK_EPOCH_W-1:0] s1_distance = current_epoch -
@@ -313,12 +310,12 @@ module nbk_matcher (
   wire s1_ripe = !s1_lead[NBK_TIME_W-1] && (s1_lead != {NBK_TIME_W{1'b0}});
 
   // Stage 2: wait until decidable
-  reg                    s2_valid_reg;
-  reg  [ NBK_REC_W-1:0] s2_data_reg;
-  reg  [NBK_TIME_W-1:0] s2_first_reg;
-  reg  [NBK_TIME_W-1:0] s2_last_reg;
-  reg                    s2_stale_reg;
-  reg                    s2_ripe_reg;
+  reg s2_valid_reg;
+  reg [NBK_REC_W-1:0] s2_data_reg;
+  reg [NBK_TIME_W-1:0] s2_first_reg;
+  reg [NBK_TIME_W-1:0] s2_last_reg;
+  reg s2_stale_reg;
+  reg s2_ripe_reg;
 
   wire [KIND_W-1:0] s2_kind = s2_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
   wire s2_counted = (s2_kind == NBK_REC_HIT) || (s2_kind == NBK_REC_RUN);
@@ -370,12 +367,12 @@ module nbk_matcher (
   end
 
   // Stage 3: every window compared at once
-  reg                    s3_valid_reg;
-  reg  [ NBK_REC_W-1:0] s3_data_reg;
-  reg  [NBK_TIME_W-1:0] s3_first_reg;
-  reg  [NBK_TIME_W-1:0] s3_last_reg;
-  reg                    s3_stale_reg;
-  reg  [           1:0] s3_mode_reg;
+  reg                  s3_valid_reg;
+  reg [ NBK_REC_W-1:0] s3_data_reg;
+  reg [NBK_TIME_W-1:0] s3_first_reg;
+  reg [NBK_TIME_W-1:0] s3_last_reg;
+  reg                  s3_stale_reg;
+  reg [           1:0] s3_mode_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -417,17 +414,17 @@ module nbk_matcher (
     end
   endgenerate
 
-  wire [SLOTS-1:0] s3_match = window_valid & s3_reaches_end & s3_reaches_start;
-  wire [SLOTS-1:0] s3_alive = window_valid & s3_reaches_end;
+  wire [     SLOTS-1:0] s3_match = window_valid & s3_reaches_end & s3_reaches_start;
+  wire [     SLOTS-1:0] s3_alive = window_valid & s3_reaches_end;
 
   // Stage 4: tag pick
-  reg                    s4_valid_reg;
+  reg                   s4_valid_reg;
   reg  [ NBK_REC_W-1:0] s4_data_reg;
   reg  [NBK_TIME_W-1:0] s4_first_reg;
-  reg                    s4_stale_reg;
+  reg                   s4_stale_reg;
   reg  [           1:0] s4_mode_reg;
-  reg  [      SLOTS-1:0] s4_match_reg;
-  reg  [      SLOTS-1:0] s4_alive_reg;
+  reg  [     SLOTS-1:0] s4_match_reg;
+  reg  [     SLOTS-1:0] s4_alive_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -457,14 +454,14 @@ module nbk_matcher (
   // The ring starts at the oldest slot whose window has not yet ended before
   // this record, which is the oldest occupied slot once every trigger that
   // ended earlier has retired
-  reg [SLOTS-1:0] s4_oldest_hot;
-  reg [SLOT_W-1:0] s4_start;
-  reg [SLOT_W-1:0] s4_pick;
-  reg [SLOTS-1:0] s4_from_start;
-  reg [SLOTS-1:0] s4_candidates;
+  reg     [ SLOTS-1:0] s4_oldest_hot;
+  reg     [SLOT_W-1:0] s4_start;
+  reg     [SLOT_W-1:0] s4_pick;
+  reg     [ SLOTS-1:0] s4_from_start;
+  reg     [ SLOTS-1:0] s4_candidates;
 
-  integer slot;
-  integer other;
+  integer              slot;
+  integer              other;
 
   always @* begin
     s4_oldest_hot = s4_alive_reg;
@@ -485,7 +482,7 @@ module nbk_matcher (
 
     s4_from_start = s4_match_reg & (ALL_SLOTS << s4_start);
     s4_candidates = (s4_from_start != {SLOTS{1'b0}}) ? s4_from_start : s4_match_reg;
-    s4_pick = {SLOT_W{1'b0}};
+    s4_pick       = {SLOT_W{1'b0}};
     for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
       if (s4_candidates[slot]) begin
         s4_pick = slot[SLOT_W-1:0];
@@ -493,17 +490,17 @@ module nbk_matcher (
     end
   end
 
-  wire s4_multi = (s4_match_reg & (s4_match_reg - 1'b1)) != {SLOTS{1'b0}};
+  wire                  s4_multi = (s4_match_reg & (s4_match_reg - 1'b1)) != {SLOTS{1'b0}};
 
   // Stage 5: count and emit
-  reg                    s5_valid_reg;
+  reg                   s5_valid_reg;
   reg  [ NBK_REC_W-1:0] s5_data_reg;
   reg  [NBK_TIME_W-1:0] s5_first_reg;
-  reg                    s5_stale_reg;
+  reg                   s5_stale_reg;
   reg  [           1:0] s5_mode_reg;
-  reg  [      SLOTS-1:0] s5_match_reg;
-  reg  [     SLOT_W-1:0] s5_pick_reg;
-  reg                    s5_multi_reg;
+  reg  [     SLOTS-1:0] s5_match_reg;
+  reg  [    SLOT_W-1:0] s5_pick_reg;
+  reg                   s5_multi_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -549,13 +546,13 @@ module nbk_matcher (
   endgenerate
 
   wire [KIND_W-1:0] s5_kind = s5_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
-  wire s5_hit = s5_kind == NBK_REC_HIT;
-  wire s5_run = s5_kind == NBK_REC_RUN;
-  wire s5_marker = !s5_hit && !s5_run;
-  wire s5_streaming = s5_mode_reg == NBK_READOUT_STREAM;
-  wire s5_triggered = s5_mode_reg == NBK_READOUT_TRIGGERED;
-  wire s5_judged = !s5_streaming && !s5_stale_reg;
-  wire s5_tagged = s5_judged && s5_hit && (s5_match_reg != {SLOTS{1'b0}});
+  wire              s5_hit = s5_kind == NBK_REC_HIT;
+  wire              s5_run = s5_kind == NBK_REC_RUN;
+  wire              s5_marker = !s5_hit && !s5_run;
+  wire              s5_streaming = s5_mode_reg == NBK_READOUT_STREAM;
+  wire              s5_triggered = s5_mode_reg == NBK_READOUT_TRIGGERED;
+  wire              s5_judged = !s5_streaming && !s5_stale_reg;
+  wire              s5_tagged = s5_judged && s5_hit && (s5_match_reg != {SLOTS{1'b0}});
 
   assign s5_emits = s5_valid_reg && (s5_marker || s5_tagged || !s5_triggered);
 
@@ -571,12 +568,12 @@ module nbk_matcher (
 
   // Packet bodies
   reg [PACKET_TOP:BODY_LO] record_packet;
-  reg [NBK_KIND_W-1:0] record_kind;
+  reg [    NBK_KIND_W-1:0] record_kind;
   reg [PACKET_TOP:BODY_LO] summary_packet;
 
   always @* begin
     record_packet = {NBK_BODY_W{1'b0}};
-    record_kind = NBK_KIND_CTRL;
+    record_kind   = NBK_KIND_CTRL;
     case (s5_kind)
       NBK_REC_HIT: begin
         record_kind = s5_tagged ? NBK_KIND_TAG : NBK_KIND_HIT;
@@ -589,7 +586,7 @@ module nbk_matcher (
         record_packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] =
             s5_data_reg[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
         if (s5_tagged) begin
-          record_packet[NBK_HIT_MULTI] = s5_multi_reg;
+          record_packet[NBK_HIT_MULTI]                   = s5_multi_reg;
           record_packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = s5_pick_reg;
         end
       end
@@ -618,17 +615,17 @@ module nbk_matcher (
       end
     endcase
 
-    summary_packet = {NBK_BODY_W{1'b0}};
+    summary_packet                                = {NBK_BODY_W{1'b0}};
     summary_packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = NBK_SUB_SUMMARY;
     if (retire_valid) begin
-      summary_packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO] = retire_id;
-      summary_packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO] = retire_hits;
+      summary_packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO]       = retire_id;
+      summary_packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]   = retire_hits;
       summary_packet[NBK_SUM_DROPS_HI:NBK_SUM_DROPS_LO] = retire_drops;
     end else begin
       summary_packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO] = quick_id;
-      summary_packet[NBK_SUM_LATE] = quick_late;
-      summary_packet[NBK_SUM_BUSY] = quick_busy;
-      summary_packet[NBK_SUM_MISSED] = quick_missed;
+      summary_packet[NBK_SUM_LATE]                = quick_late;
+      summary_packet[NBK_SUM_BUSY]                = quick_busy;
+      summary_packet[NBK_SUM_MISSED]              = quick_missed;
     end
 
     if (summary_emit) begin
@@ -647,7 +644,7 @@ module nbk_matcher (
   wire buffer_known = {1'b0, buffer_distance} <= {1'b0, pending};
   wire water_known = {1'b0, water_distance} <= {1'b0, pending};
 
-  reg                  own_valid;
+  reg own_valid;
   reg [NBK_TIME_W-1:0] own_time;
 
   wire s1_holds = s1_valid_reg && !s1_stale && (s1_kind != NBK_REC_SYNC_MARKER);
@@ -675,27 +672,24 @@ module nbk_matcher (
     end
   end
 
-  reg [NBK_TIME_W-1:0] sample_bound_reg;
-  reg [NBK_TIME_W:0] sample_buffer_reg;
-  reg [NBK_TIME_W:0] sample_water_reg;
-  reg [NBK_TIME_W:0] sample_own_reg;
-  reg [NBK_TIME_W:0] sample_start_reg;
-  reg [NBK_TIME_W-1:0] pair_head_reg;
-  reg [NBK_TIME_W:0] pair_tail_reg;
-  reg [NBK_TIME_W:0] pair_start_reg;
+  reg  [NBK_TIME_W-1:0] sample_bound_reg;
+  reg  [  NBK_TIME_W:0] sample_buffer_reg;
+  reg  [  NBK_TIME_W:0] sample_water_reg;
+  reg  [  NBK_TIME_W:0] sample_own_reg;
+  reg  [  NBK_TIME_W:0] sample_start_reg;
+  reg  [NBK_TIME_W-1:0] pair_head_reg;
+  reg  [  NBK_TIME_W:0] pair_tail_reg;
+  reg  [  NBK_TIME_W:0] pair_start_reg;
 
   // The bound D is always there, so the head pair and the result always are
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
-  wire pick_head_valid;
-  wire pick_final_valid;
-`pragma diagnostic pop
+  wire                  pick_head_valid;
+  wire                  pick_final_valid;
   // verilator lint_on UNUSEDSIGNAL
   wire [NBK_TIME_W-1:0] pick_head;
-  wire pick_tail_valid;
+  wire                  pick_tail_valid;
   wire [NBK_TIME_W-1:0] pick_tail;
-  wire pick_rest_valid;
+  wire                  pick_rest_valid;
   wire [NBK_TIME_W-1:0] pick_rest;
   wire [NBK_TIME_W-1:0] pick_final;
 
@@ -737,15 +731,15 @@ module nbk_matcher (
 
   always @(posedge clk) begin
     if (rst) begin
-      sample_bound_reg <= {NBK_TIME_W{1'b0}};
+      sample_bound_reg  <= {NBK_TIME_W{1'b0}};
       sample_buffer_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      sample_water_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      sample_own_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      sample_start_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      pair_head_reg <= {NBK_TIME_W{1'b0}};
-      pair_tail_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      pair_start_reg <= {(NBK_TIME_W + 1) {1'b0}};
-      decided_reg <= {NBK_TIME_W{1'b0}};
+      sample_water_reg  <= {(NBK_TIME_W + 1) {1'b0}};
+      sample_own_reg    <= {(NBK_TIME_W + 1) {1'b0}};
+      sample_start_reg  <= {(NBK_TIME_W + 1) {1'b0}};
+      pair_head_reg     <= {NBK_TIME_W{1'b0}};
+      pair_tail_reg     <= {(NBK_TIME_W + 1) {1'b0}};
+      pair_start_reg    <= {(NBK_TIME_W + 1) {1'b0}};
+      decided_reg       <= {NBK_TIME_W{1'b0}};
     end else begin
       sample_bound_reg <= bound_reg;
       // A floor from before the last sync marker read stands for the records
@@ -753,20 +747,18 @@ module nbk_matcher (
       if (!oldest_valid) begin
         sample_buffer_reg <= {1'b0, oldest_stamp};
       end else if (buffer_known) begin
-        sample_buffer_reg <= {1'b1, oldest_stamp +
-            shift_table[buffer_distance]};
+        sample_buffer_reg <= {1'b1, oldest_stamp + shift_table[buffer_distance]};
       end else begin
         sample_buffer_reg <= {read_start_valid, read_start};
       end
-      sample_water_reg <= {water_known, low_water +
-          shift_table[water_distance]};
-      sample_own_reg <= {own_valid, own_time};
+      sample_water_reg <= {water_known, low_water + shift_table[water_distance]};
+      sample_own_reg   <= {own_valid, own_time};
       sample_start_reg <= {first_start_valid, first_start};
 
-      pair_head_reg <= pick_head;
-      pair_tail_reg <= {pick_tail_valid, pick_tail};
-      pair_start_reg <= sample_start_reg;
-      decided_reg <= pick_final;
+      pair_head_reg    <= pick_head;
+      pair_tail_reg    <= {pick_tail_valid, pick_tail};
+      pair_start_reg   <= sample_start_reg;
+      decided_reg      <= pick_final;
     end
   end
 

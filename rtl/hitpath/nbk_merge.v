@@ -113,9 +113,9 @@ module nbk_merge (
   // counting here as if no sync had happened, so its records keep the release
   // rule they had before the sync. since_reg counts the cycles from the sync
   // that ended the epoch.
-  wire [     NBK_TIME_W-1:0] horizon_wide = {{(NBK_TIME_W - NBK_H_W) {1'b0}}, horizon_reg};
-  wire [     NBK_TIME_W-1:0] threshold_nexts[0:AGES-1];
-  wire [           AGES-1:0] final_nexts;
+  wire [NBK_TIME_W-1:0] horizon_wide = {{(NBK_TIME_W - NBK_H_W) {1'b0}}, horizon_reg};
+  wire [NBK_TIME_W-1:0] threshold_nexts                                               [0:AGES-1];
+  wire [      AGES-1:0] final_nexts;
 
   generate
     for (g = 0; g < AGES; g = g + 1) begin : g_base
@@ -305,13 +305,10 @@ module nbk_merge (
   // a marker never meets a full queue at the sync spacing the timing unit
   // keeps.
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire                             tmark_ready;
   wire [$clog2(TMARK_DEPTH+1)-1:0] tmark_count;
   wire                             smark_ready;
   wire [$clog2(SMARK_DEPTH+1)-1:0] smark_count;
-`pragma diagnostic pop
   // verilator lint_on UNUSEDSIGNAL
   wire                             tmark_valid;
   wire                             tmark_take;
@@ -364,7 +361,7 @@ module nbk_merge (
   wire [NBK_EPOCH_W-1:0] top_age = epoch - top_epoch;
   wire [NBK_EPOCH_W-1:0] tmark_age = epoch - tmark_epoch;
   wire [NBK_EPOCH_W-1:0] smark_age = epoch - smark_epoch;
-  wire [ NBK_TIME_W-1:0] tmark_difference = top_stamp - tmark_stamp;
+  wire [NBK_TIME_W-1:0] tmark_difference = top_stamp - tmark_stamp;
 
   wire top_before_tmark =
       (top_age != tmark_age) ? (top_age > tmark_age) : tmark_difference[NBK_TIME_W-1];
@@ -377,11 +374,11 @@ module nbk_merge (
       !(smark_valid && !top_before_smark);
 
   // First record of the winner, and what is left of a multi-sample hit
-  wire [        NBK_ENT_W-1:0] entry = top_data[NBK_ENT_W-1:0];
-  wire [    NBK_CHANNEL_W-1:0] channel = top_data[NBK_ENT_W+:NBK_CHANNEL_W];
-  reg  [        NBK_REC_W-1:0] first_record;
-  reg  [     NBK_SAMPLE_W-1:0] first_more;
-  wire [           REST_W-1:0] first_rest = entry[NBK_ENT_PAYLOAD_LO+NBK_CODE_W+:REST_W];
+  wire [NBK_ENT_W-1:0] entry = top_data[NBK_ENT_W-1:0];
+  wire [NBK_CHANNEL_W-1:0] channel = top_data[NBK_ENT_W+:NBK_CHANNEL_W];
+  reg [NBK_REC_W-1:0] first_record;
+  reg [NBK_SAMPLE_W-1:0] first_more;
+  wire [REST_W-1:0] first_rest = entry[NBK_ENT_PAYLOAD_LO+NBK_CODE_W+:REST_W];
 
   always @* begin
     first_record = {NBK_REC_W{1'b0}};
@@ -435,13 +432,13 @@ module nbk_merge (
 
   // Output and sample expansion. While later samples of a hit are leaving,
   // nothing is taken from the tree or the marker queues.
-  reg                     expand_active_reg;
-  reg  [NBK_SAMPLE_W-1:0] expand_left_reg;
-  reg  [NBK_SAMPLE_W-1:0] expand_index_reg;
-  reg  [   NBK_REC_W-1:0] expand_record_reg;
-  reg  [      REST_W-1:0] expand_rest_reg;
-  reg                     rec_valid_reg;
-  reg  [   NBK_REC_W-1:0] rec_data_reg;
+  reg expand_active_reg;
+  reg [NBK_SAMPLE_W-1:0] expand_left_reg;
+  reg [NBK_SAMPLE_W-1:0] expand_index_reg;
+  reg [NBK_REC_W-1:0] expand_record_reg;
+  reg [REST_W-1:0] expand_rest_reg;
+  reg rec_valid_reg;
+  reg [NBK_REC_W-1:0] rec_data_reg;
 
   wire take = settled && !expand_active_reg && (tmark_grant || smark_grant || top_grant);
 
@@ -490,13 +487,13 @@ module nbk_merge (
   // Low-water mark: the hit being expanded, or else the older of the top
   // token and the release key
   wire [NBK_EPOCH_W-1:0] expand_epoch = expand_record_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-  wire [ NBK_TIME_W-1:0] expand_stamp = expand_record_reg[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  wire [NBK_TIME_W-1:0] expand_stamp = expand_record_reg[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
   wire [NBK_EPOCH_W-1:0] release_age = epoch - release_epoch;
-  wire [ NBK_TIME_W-1:0] water_difference = release_stamp - top_stamp;
+  wire [NBK_TIME_W-1:0] water_difference = release_stamp - top_stamp;
   wire release_before_top =
       (release_age != top_age) ? (release_age > top_age) : water_difference[NBK_TIME_W-1];
 
-  reg [ NBK_TIME_W-1:0] low_water_reg;
+  reg [NBK_TIME_W-1:0] low_water_reg;
   reg [NBK_EPOCH_W-1:0] low_water_epoch_reg;
 
   always @(posedge clk) begin

@@ -139,10 +139,7 @@ module nbk_link_tx #(
 
   // The loopback buffer level is read only by the checker
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire [LOOP_COUNT_W-1:0] loop_count;
-`pragma diagnostic pop
   // verilator lint_on UNUSEDSIGNAL
 
   wire boundary = (phase_reg == LAST_PHASE) && (bit_count_reg == LAST_BIT);
@@ -373,11 +370,11 @@ module nbk_link_tx #(
   // Packets
   always @(posedge clk) begin
     if (rst) begin
-      packet_open_reg  <= 1'b0;
+      packet_open_reg    <= 1'b0;
       packet_on_line_reg <= 1'b0;
-      out_of_reset_reg <= 1'b0;
-      packet_count_reg <= 3'd0;
-      packet_data_reg  <= {NBK_PACKET_W{1'b0}};
+      out_of_reset_reg   <= 1'b0;
+      packet_count_reg   <= 3'd0;
+      packet_data_reg    <= {NBK_PACKET_W{1'b0}};
     end else begin
       // The first character after a reset is IDLE, as it was with a holding register
       out_of_reset_reg <= 1'b1;
@@ -463,17 +460,17 @@ module nbk_link_tx #(
     end
   end
 
-  assign link_tx            = link_tx_reg;
-  assign s_pkt_ready        = !rst && boundary && sop_open;
-  assign s_sync_ready       = drop_requests || (boundary && pick_sync);
-  assign s_trig_ready       = drop_requests || (boundary && pick_trig);
-  assign s_reply_ready      = drop_requests || (boundary && pick_reply);
-  assign s_probe_ready      = drop_requests || (boundary && pick_probe);
-  assign s_probe_all_ready  = drop_requests || (boundary && pick_probe_all);
+  assign link_tx = link_tx_reg;
+  assign s_pkt_ready = !rst && boundary && sop_open;
+  assign s_sync_ready = drop_requests || (boundary && pick_sync);
+  assign s_trig_ready = drop_requests || (boundary && pick_trig);
+  assign s_reply_ready = drop_requests || (boundary && pick_reply);
+  assign s_probe_ready = drop_requests || (boundary && pick_probe);
+  assign s_probe_all_ready = drop_requests || (boundary && pick_probe_all);
   assign probe_commit_valid = probe_commit_valid_reg;
-  assign probe_commit_time  = probe_commit_time_reg;
-  assign pkt_sent_event     = pkt_sent_reg;
-  assign kchar_sent_event   = kchar_sent_reg;
+  assign probe_commit_time = probe_commit_time_reg;
+  assign pkt_sent_event = pkt_sent_reg;
+  assign kchar_sent_event = kchar_sent_reg;
   assign xoff_wait = s_pkt_pending && far_xoff && !packet_open_reg && !packet_on_line_reg && !test_mode;
 
 endmodule

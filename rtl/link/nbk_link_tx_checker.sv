@@ -29,7 +29,9 @@ module nbk_link_tx_checker (
   end
 
   // Serializer grid and reset level
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(link_tx) |-> phase == 2'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(
+      link_tx
+  ) |-> phase == 2'd0)
   else $error("nbk_link_tx: link_tx changed off the bit grid");
 
   assert property (@(posedge clk) reset_seen && $past(rst) |-> !link_tx)
@@ -48,13 +50,17 @@ module nbk_link_tx_checker (
   else $error("nbk_link_tx: packet kind %0d", s_pkt_kind);
 
   // At most one group starts per boundary, and only at a boundary
-  assert property (@(posedge clk) disable iff (rst || !reset_seen || test_mode) $onehot0(request_ready))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || test_mode) $onehot0(
+      request_ready
+  ))
   else $error("nbk_link_tx: two K-group requests taken at once");
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen || test_mode) |request_ready |-> boundary)
   else $error("nbk_link_tx: K-group request taken off a character boundary");
 
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) probe_commit_valid |-> $past(boundary))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) probe_commit_valid |-> $past(
+      boundary
+  ))
   else $error("nbk_link_tx: probe commit off a character boundary");
 
   // Test modes never hold a packet or group

@@ -33,14 +33,14 @@ module nbk_error_limiter (
   localparam [TIMER_W-1:0] TIMER_START = HOLDOFF_LAST[TIMER_W-1:0];
   localparam [NBK_ERR_COUNT_W-1:0] COUNT_MAX = {NBK_ERR_COUNT_W{1'b1}};
 
-  reg     [ NBK_ERR_COUNT_W-1:0] count_reg   [0:CLASSES-1];
-  reg     [NBK_ERR_SOURCE_W-1:0] source_reg  [0:CLASSES-1];
-  reg     [         TIMER_W-1:0] timer_reg   [0:CLASSES-1];
-  reg     [ NBK_ERR_COUNT_W-1:0] count_next  [0:CLASSES-1];
-  reg     [NBK_ERR_SOURCE_W-1:0] source_next [0:CLASSES-1];
-  reg     [         CLASSES-1:0] eligible;
-  reg     [ NBK_ERR_COUNT_W-1:0] base_count;
-  reg     [   NBK_ERR_COUNT_W:0] sum;
+  reg [ NBK_ERR_COUNT_W-1:0] count_reg  [0:CLASSES-1];
+  reg [NBK_ERR_SOURCE_W-1:0] source_reg [0:CLASSES-1];
+  reg [         TIMER_W-1:0] timer_reg  [0:CLASSES-1];
+  reg [ NBK_ERR_COUNT_W-1:0] count_next [0:CLASSES-1];
+  reg [NBK_ERR_SOURCE_W-1:0] source_next[0:CLASSES-1];
+  reg [         CLASSES-1:0] eligible;
+  reg [ NBK_ERR_COUNT_W-1:0] base_count;
+  reg [   NBK_ERR_COUNT_W:0] sum;
 
   // Classes ready for a report
   always @* begin : eligible_classes

@@ -21,10 +21,10 @@ module nbk_route_ctrl #(
     input wire [3:0] port_up,
     input wire [3:0] port_rst,
 
-    input wire mark_sent,
-    input wire reply_sent,
+    input wire       mark_sent,
+    input wire       reply_sent,
     input wire [3:0] flush_taken,
-    input wire report_taken,
+    input wire       report_taken,
 
     output wire       upstream_valid,
     output wire [1:0] upstream_port,
@@ -217,7 +217,7 @@ module nbk_route_ctrl #(
         end
       end
 
-      assign flush_valid[slot] = flush_reg && !released;
+      assign flush_valid[slot]                      = flush_reg && !released;
       assign flush_new[slot*NBK_PORT_W+:NBK_PORT_W] = flush_new_reg;
     end
   endgenerate

@@ -14,10 +14,7 @@ module nbk_router (
     input wire [  3:0] rx_sop_valid,
     // The kind is known again at the packet's end, where it is used
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     input wire [  7:0] rx_sop_kind,
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  3:0] rx_pkt_valid,
     input wire [255:0] rx_pkt_data,
@@ -81,62 +78,62 @@ module nbk_router (
   localparam [NBK_HOP_W-1:0] HOP_ZERO = {NBK_HOP_W{1'b0}};
 
   // Port queues
-  wire    [             PORTS-1:0] data_valid;
-  wire    [             PORTS-1:0] data_ready;
-  wire    [PORTS*NBK_PACKET_W-1:0] data_packet;
-  wire    [  PORTS*NBK_KIND_W-1:0] data_kind;
-  wire    [             PORTS-1:0] queue_valid;
-  wire    [             PORTS-1:0] queue_ready;
-  wire    [PORTS*NBK_PACKET_W-1:0] queue_packet;
-  wire    [             PORTS-1:0] port_hop_kill;
+  wire [             PORTS-1:0] data_valid;
+  wire [             PORTS-1:0] data_ready;
+  wire [PORTS*NBK_PACKET_W-1:0] data_packet;
+  wire [  PORTS*NBK_KIND_W-1:0] data_kind;
+  wire [             PORTS-1:0] queue_valid;
+  wire [             PORTS-1:0] queue_ready;
+  wire [PORTS*NBK_PACKET_W-1:0] queue_packet;
+  wire [             PORTS-1:0] port_hop_kill;
 
   // Route state
-  wire    [        NBK_PORT_W-1:0] up_port;
-  wire                             up_valid;
-  wire                             hold_now;
-  wire                             release_wait;
-  wire                             local_open_next;
-  wire    [             PORTS-1:0] flush_valid;
-  wire    [  PORTS*NBK_PORT_W-1:0] flush_new;
-  wire                             report_valid;
-  wire    [        NBK_PORT_W-1:0] report_port;
-  wire    [   NBK_ERR_COUNT_W-1:0] report_count;
-  wire    [             PORTS-1:0] port_up = rx_locked & ~port_rst;
+  wire [        NBK_PORT_W-1:0] up_port;
+  wire                          up_valid;
+  wire                          hold_now;
+  wire                          release_wait;
+  wire                          local_open_next;
+  wire [             PORTS-1:0] flush_valid;
+  wire [  PORTS*NBK_PORT_W-1:0] flush_new;
+  wire                          report_valid;
+  wire [        NBK_PORT_W-1:0] report_port;
+  wire [   NBK_ERR_COUNT_W-1:0] report_count;
+  wire [             PORTS-1:0] port_up = rx_locked & ~port_rst;
 
   // Commands
-  wire    [             PORTS-1:0] forward_valid;
-  wire    [      NBK_PACKET_W-1:0] forward_packet;
-  wire    [             PORTS-1:0] command_hop_kill;
+  wire [             PORTS-1:0] forward_valid;
+  wire [      NBK_PACKET_W-1:0] forward_packet;
+  wire [             PORTS-1:0] command_hop_kill;
 
   // Upstream arbiter
-  wire    [               PORTS:0] grant;
-  wire    [               PORTS:0] request;
+  wire [               PORTS:0] grant;
+  wire [               PORTS:0] request;
 
   // Local slot
-  reg                              local_valid_reg;
-  reg                              local_ready_reg;
-  reg     [      NBK_PACKET_W-1:0] local_data_reg;
-  reg     [        NBK_KIND_W-1:0] local_kind_reg;
-  reg                              local_port_valid_reg;
-  reg     [        NBK_PORT_W-1:0] local_port_reg;
-  reg                              local_mark_reg;
+  reg                           local_valid_reg;
+  reg                           local_ready_reg;
+  reg  [      NBK_PACKET_W-1:0] local_data_reg;
+  reg  [        NBK_KIND_W-1:0] local_kind_reg;
+  reg                           local_port_valid_reg;
+  reg  [        NBK_PORT_W-1:0] local_port_reg;
+  reg                           local_mark_reg;
 
   // Transmit offers
-  reg     [             PORTS-1:0] pick_flush;
-  reg     [             PORTS-1:0] pick_report;
-  reg     [             PORTS-1:0] pick_forward;
-  reg     [             PORTS-1:0] pick_upstream;
-  reg     [             PORTS-1:0] pick_direct;
-  wire    [             PORTS-1:0] tx_open = m_tx_ready & ~port_rst;
-  wire    [             PORTS-1:0] take_flush;
-  wire    [             PORTS-1:0] take_report;
-  wire    [             PORTS-1:0] take_forward;
-  wire    [             PORTS-1:0] take_upstream;
-  wire    [             PORTS-1:0] take_direct;
-  wire                             upstream_taken;
-  wire                             upstream_stop;
-  reg     [      NBK_PACKET_W-1:0] upstream_data;
-  reg     [        NBK_KIND_W-1:0] upstream_kind;
+  reg  [             PORTS-1:0] pick_flush;
+  reg  [             PORTS-1:0] pick_report;
+  reg  [             PORTS-1:0] pick_forward;
+  reg  [             PORTS-1:0] pick_upstream;
+  reg  [             PORTS-1:0] pick_direct;
+  wire [             PORTS-1:0] tx_open = m_tx_ready & ~port_rst;
+  wire [             PORTS-1:0] take_flush;
+  wire [             PORTS-1:0] take_report;
+  wire [             PORTS-1:0] take_forward;
+  wire [             PORTS-1:0] take_upstream;
+  wire [             PORTS-1:0] take_direct;
+  wire                          upstream_taken;
+  wire                          upstream_stop;
+  reg  [      NBK_PACKET_W-1:0] upstream_data;
+  reg  [        NBK_KIND_W-1:0] upstream_kind;
 
   genvar p;
 
@@ -295,14 +292,14 @@ module nbk_router (
   // A packet is offered only in a cycle where the transmitter is ready, so it
   // is taken in the cycle it appears. An offer that waited would have to be
   // withdrawn when the upstream port changes, which the stream rules forbid.
-  assign take_flush     = pick_flush & tx_open;
-  assign take_report    = pick_report & tx_open;
-  assign take_forward   = pick_forward & tx_open;
-  assign take_upstream  = pick_upstream & tx_open;
-  assign take_direct    = pick_direct & tx_open;
+  assign take_flush = pick_flush & tx_open;
+  assign take_report = pick_report & tx_open;
+  assign take_forward = pick_forward & tx_open;
+  assign take_upstream = pick_upstream & tx_open;
+  assign take_direct = pick_direct & tx_open;
   assign upstream_taken = take_upstream != {PORTS{1'b0}};
 
-  assign m_tx_valid     = take_flush | take_report | take_forward | take_upstream | take_direct;
+  assign m_tx_valid = take_flush | take_report | take_forward | take_upstream | take_direct;
 
   // Packets waiting for a transmitter, counted in XOFF_TIME while the far end is at XOFF
   assign m_tx_pending   = (pick_flush | pick_report | pick_forward | pick_upstream | pick_direct) & ~port_rst;
@@ -327,8 +324,8 @@ module nbk_router (
     for (p = 0; p < PORTS; p = p + 1) begin : g_out
       localparam [NBK_PORT_W-1:0] OLD_PORT = p;
 
-      reg  [                  NBK_PACKET_W-1:0] out_data;
-      reg  [                    NBK_KIND_W-1:0] out_kind;
+      reg [NBK_PACKET_W-1:0] out_data;
+      reg [NBK_KIND_W-1:0] out_kind;
       wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] flush_header = {
         HOP_ZERO,
         chip_id,
@@ -337,7 +334,7 @@ module nbk_router (
         flush_new[p*NBK_PORT_W+:NBK_PORT_W],
         {FLUSH_PAD_W{1'b0}}
       };
-      wire [                               7:0] flush_crc;
+      wire [7:0] flush_crc;
 
       nbk_crc8 #(
           .DATA_W(CRC_DATA_W)

@@ -233,11 +233,8 @@ module nbk_chip #(
   wire                                            buf_run_saturated_event;
   // The buffer level and the counter clear pulse have no user at the top
   // verilator lint_off UNUSEDSIGNAL
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
   wire [                      BUFFER_LEVEL_W-1:0] buffer_level;
   wire                                            clear_counters;
-`pragma diagnostic pop
   // verilator lint_on UNUSEDSIGNAL
   wire                                            evt_valid;
   wire                                            evt_ready;
@@ -539,7 +536,9 @@ module nbk_chip #(
   assign ch_late_done_count_event[NUM_CHANNELS-1:0] = ch_late_done_event;
 
   // Configuration and status
-  nbk_config #(.NUM_CHANNELS(NUM_CHANNELS)) u_config (
+  nbk_config #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_config (
       .clk                (clk),
       .rst                (rst),
       .s_cmd_valid        (cmd_valid),
