@@ -8,7 +8,6 @@ module nbk_matcher_tb;
   localparam integer HORIZON = 256;
   localparam integer TRIG_SPACING = 200;
   localparam integer RESOLVE_CYCLES = 16;
-  localparam integer SUMMARY_QUEUE = 16;
   localparam integer ON_TIME_SLACK = 64;
 
   logic clk = 1'b0;
@@ -105,7 +104,7 @@ module nbk_matcher_tb;
     bit late;
     bit busy;
     bit missed;
-    bit may_lose;
+    bit overwritten;
     bit seen;
   } flagged_t;
 
@@ -141,6 +140,7 @@ module nbk_matcher_tb;
   int                 bubble_percent = 10;
   int                 late_percent = 10;
   int                 skip_percent = 5;
+  int                 skip_max = 2;
   int                 dup_percent = 5;
   int                 run_span_max = HORIZON - 4;
   int                 buffer_span_max = 4000;
@@ -170,6 +170,7 @@ module nbk_matcher_tb;
   bit            ring_turned;
   int hits_emitted = 0, tagged_emitted = 0, summaries_emitted = 0, multi_emitted = 0;
   int runs_emitted = 0, markers_emitted = 0;
+  int flagged_emitted = 0, most_waiting = 0;
   bit                    evt_held = 1'b0;
   logic [           1:0] held_kind;
   logic [NBK_BODY_W-1:0] held_body;
@@ -377,7 +378,7 @@ module nbk_matcher_tb;
   function automatic int choose_id();
     int roll = $urandom_range(99);
     int id;
-    if (roll < skip_percent) id = (next_id + 1 + $urandom_range(2)) % 128;
+    if (roll < skip_percent) id = (next_id + 1 + $urandom_range(skip_max)) % 128;
     else if (roll < skip_percent + dup_percent) id = (next_id - 1 - $urandom_range(3) + 128) % 128;
     else id = next_id;
     if ((id - next_id + 128) % 128 < 64) next_id = (id + 1) % 128;
@@ -409,11 +410,15 @@ module nbk_matcher_tb;
   function automatic void present_trigger(int id, int age, logic [31:0] time_value);
     int distance = (last_id < 0) ? 1 : (id - last_id + 128) % 128;
     if (distance < 1 || distance > 63) return;
+
+    // A summary still waiting when its ID comes round is replaced, in every mode.
+    // It may still leave if it had already reached the output queue
+    for (int k = 1; k <= distance; k++) overwrite_flag((last_id + k) % 128);
+
     for (int k = 1; k < distance; k++) begin
       int missed_id = (last_id + k) % 128;
       if (readout != NBK_READOUT_STREAM) begin
-        flagged.push_back('{missed_id, 1'b0, 1'b0, 1'b1, outstanding_flagged() >= SUMMARY_QUEUE - 2,
-                          1'b0});
+        push_flag(missed_id, 1'b0, 1'b0, 1'b1);
         model_missed++;
       end
     end
@@ -430,9 +435,20 @@ module nbk_matcher_tb;
     window_busy     = 0;
   endfunction
 
+  function automatic void push_flag(int id, bit late, bit busy, bit missed);
+    int waiting;
+    flagged.push_back('{id, late, busy, missed, 1'b0, 1'b0});
+    waiting = outstanding_flagged();
+    if (waiting > most_waiting) most_waiting = waiting;
+  endfunction
+
+  function automatic void overwrite_flag(int id);
+    foreach (flagged[i]) if (!flagged[i].seen && flagged[i].id == id) flagged[i].overwritten = 1'b1;
+  endfunction
+
   function automatic int outstanding_flagged();
     int count = 0;
-    foreach (flagged[i]) if (!flagged[i].seen) count++;
+    foreach (flagged[i]) if (!flagged[i].seen && !flagged[i].overwritten) count++;
     return count;
   endfunction
 
@@ -444,15 +460,13 @@ module nbk_matcher_tb;
     if (resolve_age > int'(latency)) begin
       `NBK_CHECK_EQ(window_late, 1, $sformatf(
                     "late pulse of trigger %0d age %0d", resolving, resolve_age));
-      flagged.push_back('{resolving, 1'b1, 1'b0, 1'b0, outstanding_flagged() >= SUMMARY_QUEUE - 2,
-                        1'b0});
+      push_flag(resolving, 1'b1, 1'b0, 1'b0);
       model_late++;
     end else if (state == 1 || (state == 2 && window_busy == 1)) begin
       `NBK_CHECK_EQ(window_busy, 1, $sformatf(
                     "busy pulse of trigger %0d, slot %0d held", resolving, slot));
       if (state == 1) definite_busy++;
-      flagged.push_back('{resolving, 1'b0, 1'b1, 1'b0, outstanding_flagged() >= SUMMARY_QUEUE - 2,
-                        1'b0});
+      push_flag(resolving, 1'b0, 1'b1, 1'b0);
       model_busy++;
     end else begin
       trigger_t item;
@@ -483,18 +497,33 @@ module nbk_matcher_tb;
     missed                                  = packet[NBK_SUM_MISSED];
     summaries_emitted++;
     if (late || busy || missed) begin
-      bit found = 1'b0;
+      int found = -1;
       `NBK_CHECK_EQ(packet[NBK_SUM_HITS_HI:NBK_SUM_DROPS_LO], '0, "counts of a flagged summary");
       `NBK_CHECK_EQ(int'(late) + int'(busy) + int'(missed), 1, "one flag per summary");
+
+      // Oldest waiting summary first. Only an overwritten one may be passed over
       foreach (flagged[i]) begin
-        if (!found && !flagged[i].seen && flagged[i].id == id && flagged[i].late == late &&
-            flagged[i].busy == busy && flagged[i].missed == missed) begin
-          flagged[i].seen = 1'b1;
-          found           = 1'b1;
+        if (found < 0 && !flagged[i].seen) begin
+          if (flagged[i].id == id && flagged[i].late == late && flagged[i].busy == busy &&
+              flagged[i].missed == missed)
+            found = i;
+          else if (!flagged[i].overwritten) begin
+            `NBK_ERROR($sformatf(
+                       "summary id %0d late %0d busy %0d missed %0d ahead of waiting id %0d late %0d busy %0d missed %0d",
+                       id, late, busy, missed, flagged[i].id, flagged[i].late, flagged[i].busy,
+                       flagged[i].missed));
+            break;
+          end
         end
       end
-      `NBK_CHECK(found, $sformatf(
-                 "unexpected summary id %0d late %0d busy %0d missed %0d", id, late, busy, missed));
+      if (found >= 0) begin
+        for (int i = 0; i < found; i++) flagged[i].seen = 1'b1;
+        flagged_emitted++;
+      end else begin
+        `NBK_ERROR($sformatf(
+                   "unexpected summary id %0d late %0d busy %0d missed %0d", id, late, busy, missed));
+      end
+      if (found >= 0) flagged[found].seen = 1'b1;
       return;
     end
 
@@ -781,7 +810,7 @@ module nbk_matcher_tb;
     foreach (accepted[k])
       `NBK_CHECK(accepted[k].summarized, $sformatf("no summary for trigger %0d", accepted[k].id));
     foreach (flagged[i]) begin
-      if (!flagged[i].may_lose)
+      if (!flagged[i].overwritten)
         `NBK_CHECK(flagged[i].seen, $sformatf(
                    "no summary for trigger %0d late %0d busy %0d missed %0d",
                    flagged[i].id,
@@ -830,6 +859,8 @@ module nbk_matcher_tb;
     hits_emitted         = 0;
     tagged_emitted       = 0;
     summaries_emitted    = 0;
+    flagged_emitted      = 0;
+    most_waiting         = 0;
     multi_emitted        = 0;
     runs_emitted         = 0;
     markers_emitted      = 0;
@@ -940,6 +971,25 @@ module nbk_matcher_tb;
              model_busy, definite_busy);
   endtask
 
+  // A long hold with skipped IDs leaves far more flagged summaries waiting
+  // than the old 16-entry queue held, and every one must leave in ID order
+  task automatic test_flood();
+    start_run(NBK_READOUT_TRIGGERED, 32'h5000_0000);
+    hit_per_mille  = 40;
+    trig_per_mille = 20;
+    late_percent   = 20;
+    skip_percent   = 40;
+    skip_max       = 8;
+    dup_percent    = 0;
+    hold_start     = cycle + 2000;
+    hold_end       = cycle + 9000;
+    run_random(12000);
+    $display("flood: %0d flagged summaries left in order, at most %0d waiting", flagged_emitted,
+             most_waiting);
+    `NBK_CHECK(most_waiting > 16, $sformatf("only %0d flagged summaries waited at once", most_waiting));
+    `NBK_CHECK_EQ(flagged_emitted, model_late + model_busy + model_missed, "flagged summaries left");
+  endtask
+
   task automatic test_dropruns(logic [1:0] mode);
     start_run(mode, 32'h2000_0000);
     hit_per_mille        = 40;
@@ -984,6 +1034,7 @@ module nbk_matcher_tb;
       "exact_L": test_exact_latency();
       "quiet":   test_quiet();
       "held":    test_held();
+      "flood":   test_flood();
       "dropruns": begin
         test_dropruns(NBK_READOUT_TRIGGERED);
         test_dropruns(NBK_READOUT_COMBINED);

@@ -32,3 +32,7 @@ TEST_matcher_random_ARGS := +seed=16 +test=random +timeout=600000
 TESTS += matcher_sync
 TEST_matcher_sync_BENCH := matcher_tb
 TEST_matcher_sync_ARGS := +seed=17 +test=sync +timeout=200000
+
+TESTS += matcher_flood
+TEST_matcher_flood_BENCH := matcher_tb
+TEST_matcher_flood_ARGS := +seed=18 +test=flood +timeout=200000
