@@ -1069,10 +1069,10 @@ reset, after it had been locked, the chip moves to the next locked
 port of the failover mask in ascending order (wrapping), enters hold at once
 and sends an error report of class FAILOVER on the new port, which passes the
 hold. If no other port of the mask is locked, the chip enters hold at once
-and waits until one is, then moves to it as above. If its own upstream port
-locks again first, the chip stays on that port in hold and sends no report,
-so the controller, which sees the traffic of the chip's subtree stop, finds
-it by ``STATUS.hold`` and releases it with a ``ROUTE`` write. It also sends a flush marker as its last packet on the old port,
+and waits until a port of the mask locks, its own upstream port included,
+which it takes last in the order. It then fails over to that port as above,
+so a chip whose only link comes back sends its flush marker and its FAILOVER
+report on that same port. It also sends a flush marker as its last packet on the old port,
 where the transmitter still works. The flush marker and the FAILOVER report take different paths and can
 arrive in either order. The controller clears hold once it has seen both,
 or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
@@ -1130,7 +1130,10 @@ Configuration and status
 Registers are 32 bits wide behind an 8-bit address. Unlisted addresses read
 0 with the reply's error bit set and ignore writes. RO registers ignore
 writes. A write reply carries the new register value, a read reply the value
-at the cycle the command is executed. Counters are 32 bits and saturate at ``FFFF FFFF``, except the per-channel
+at the cycle the command is executed. The RO upstream fields of ``ROUTE``
+change only when the route action starts, two cycles after the write, so a
+``ROUTE`` write reply still shows the upstream port before the write, and a
+read shows the new one. Counters are 32 bits and saturate at ``FFFF FFFF``, except the per-channel
 counters read through ``CH_SELECT``, which are 16 bits and saturate at
 ``FFFF``. Counters are cleared by reset and by ``ACTION.clear_counters``. An
 increment in the cycle of a clear is kept.

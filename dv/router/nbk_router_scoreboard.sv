@@ -102,6 +102,7 @@ module nbk_router_scoreboard (
   bit hold_blocked = 0;  // nothing more may leave upstream
   bit hold_pending = 0;  // the marked reply is between the local source and the line
   bit hold_by_failover = 0;
+  bit stranded = 0;  // lost with no other locked port of the mask
   bit release_first = 0;  // the next upstream packet must be the release reply
   int unreported_failovers = 0;
   int unsigned route_changed_at = 0;
@@ -168,6 +169,7 @@ module nbk_router_scoreboard (
     hold_pending         = 0;
     hold_blocked         = 0;
     hold_by_failover     = 0;
+    stranded             = 0;
     release_first        = 0;
     unreported_failovers = 0;
   endfunction
@@ -216,6 +218,7 @@ module nbk_router_scoreboard (
       hold_by_failover = 0;
     end
     if (!hold && hold_model) hold_model = 0;
+    stranded = 0;
     if (up_valid && chosen != up) begin
       expected_change.push_back({2'(up), 2'(chosen)});
       up_old   = up;
@@ -232,28 +235,33 @@ module nbk_router_scoreboard (
   function automatic void check_failover();
     int next;
     if (!up_valid) return;
-    if (locked_now() [up]) begin
+    if (locked_now() [up] && !stranded) begin
       seen_locked = 1;
       return;
     end
     if (!seen_locked) return;
     next = -1;
-    for (int i = 1; i < 4; i++) begin
+    for (int i = 1; i <= 4; i++) begin
       int p = (up + i) % 4;
       if (failover_mask[p] && locked_now() [p] && next < 0) next = p;
     end
     // With no other locked port of the mask the chip holds on its own port
+    // until a port of the mask, its own included, locks
     if (next < 0) begin
+      stranded   = 1;
       hold_model = 1;
       return;
     end
+    stranded = 0;
     expected_change.push_back({2'(up), 2'(next)});
     expect_failovers++;
     unreported_failovers++;
+    // The flush marker is the last packet on the old port, which comes back
+    // as the new one after a stranded wait
+    router_built[up].push_back(make_flush(chip_id, 2'(up), 2'(next)));
     router_built[next].push_back(make_failover_report(chip_id, 2'(next), 16'(unreported_failovers)
                                  ));
     unreported_failovers = 0;
-    router_built[up].push_back(make_flush(chip_id, 2'(up), 2'(next)));
     up_old           = up;
     old_open         = 1;
     old_left         = old_allow;

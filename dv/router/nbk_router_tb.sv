@@ -1079,8 +1079,9 @@ module nbk_router_tb;
     u_scoreboard.final_checks();
   endtask
 
-  // Losing lock with no other port in the mask holds the chip on its port
-  // without a report until a ROUTE write releases it. A data packet into the
+  // Losing lock with no other port in the mask holds the chip on its port.
+  // When the port locks again the chip fails over to it, with a report and a
+  // flush marker there, and a ROUTE write releases it. A data packet into the
   // upstream port is dropped without a count, because HOP_KILL counts only the
   // hop limit.
   task automatic test_cex_no_backup();
@@ -1107,7 +1108,7 @@ module nbk_router_tb;
     rx_locked[0] = 1;
     cycles(3000);
     `NBK_CHECK_EQ(hold_active, 1'b1, "hold kept after the upstream port relocks");
-    `NBK_CHECK_EQ(u_scoreboard.seen_failovers, 0, "no failover after the upstream port relocks");
+    `NBK_CHECK_EQ(u_scoreboard.seen_failovers, 1, "failover to the relocked upstream port");
     executed = u_config.executed;
     send_command(0, chip, 1, NBK_REG_ROUTE, 32'h001);
     wait_executed(executed + 1);

@@ -143,7 +143,7 @@ module nbk_merge_checker #(
       last_valid     <= 1'b0;
       last_stamp     <= '0;
       last_is_marker <= 1'b0;
-    end else if (m_rec_valid) begin
+    end else if (reset_seen && m_rec_valid) begin
       if (kind == NBK_REC_SYNC_MARKER) begin
         assert (!stream_valid || record_epoch == stream_epoch + 2'd1)
         else

@@ -55,6 +55,7 @@ module nbk_route_ctrl #(
   reg                           valid_reg;
   reg     [     NBK_PORT_W-1:0] port_reg;
   reg                           seen_up_reg;
+  reg                           stranded_reg;
   reg                           hold_reg;
   reg                           hold_next;
   reg                           release_wait_reg;
@@ -95,12 +96,13 @@ module nbk_route_ctrl #(
     end
   end
 
-  // Failover: next locked port of the mask after the current one
+  // Failover: next locked port of the mask after the current one, the current
+  // one last, which only a stranded chip finds locked
   always @* begin
     successor       = port_reg;
     successor_found = 1'b0;
     candidate       = port_reg;
-    for (step = 1; step < NBK_NUM_PORTS; step = step + 1) begin
+    for (step = 1; step <= NBK_NUM_PORTS; step = step + 1) begin
       candidate = candidate + 1'b1;
       if (!successor_found && failover_mask[candidate] && port_up[candidate]) begin
         successor_found = 1'b1;
@@ -115,7 +117,7 @@ module nbk_route_ctrl #(
   wire moved = mask_written && (!valid_reg || (chosen != port_reg));
   wire released = write_reg && !hold && hold_reg;
   wire lost = valid_reg && seen_up_reg && !port_up[port_reg];
-  wire failover = !write_reg && lost && successor_found;
+  wire failover = !write_reg && (lost || stranded_reg) && successor_found;
   wire stranded = !write_reg && lost && !successor_found;
 
   always @* begin
@@ -139,6 +141,7 @@ module nbk_route_ctrl #(
       valid_reg        <= 1'b0;
       port_reg         <= {NBK_PORT_W{1'b0}};
       seen_up_reg      <= 1'b0;
+      stranded_reg     <= 1'b0;
       hold_reg         <= 1'b0;
       release_wait_reg <= 1'b0;
       guard_reg        <= {GUARD_W{1'b0}};
@@ -154,6 +157,14 @@ module nbk_route_ctrl #(
       guard_reg    <= guard_next;
       change_reg   <= 1'b0;
       failover_reg <= 1'b0;
+
+      // Lost with no other locked port of the mask, until a port of the mask
+      // locks or a ROUTE write takes over
+      if (write_reg || failover) begin
+        stranded_reg <= 1'b0;
+      end else if (stranded) begin
+        stranded_reg <= 1'b1;
+      end
 
       // Upstream port
       if (moved) begin
