@@ -692,10 +692,12 @@
       tick(1500 + $urandom_range(700));
 
       // rst starts so that B's character arrives at A in the first cycle after it
-      // and A's bit grid keeps its phase
+      // and A's bit grid keeps its phase. B's flow-control refresh outranks
+      // IDLE, so the reset is placed where no refresh is due for a while and
+      // that character is a comma.
       do tick(); while (!(u_txmon_a.packet_active && (cycle + NBK_LINK_RESET_CYCLES + 1 -
           u_txmon_b.first_commit - u_path_ba.delay_cycles - 1) % NBK_CLOCKS_PER_CHAR == 0 &&
-          !u_drv_b.busy()));
+          !u_drv_b.busy() && u_txmon_b.since_fc < NBK_FC_REFRESH_CHARS - 8));
       u_drv_a.request_reply(res_time - 16'd20, 7'h11);
       tx_rst_a = 1;
       rx_rst_a = 1;

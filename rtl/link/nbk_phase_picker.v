@@ -4,11 +4,12 @@
 // bit is taken in slot 0, two samples after a level_change seen in slot 2.
 // Transitions seen one slot late or early are voted on, and after MOVE_VOTES
 // votes in a row the picker moves by one slot in the next slot 2, which makes
-// that bit period 5 or 3 cycles long. Moves count in the drift counter only
-// while count_moves is set (the receiver is locked), so the settling after
-// reset or after loss of lock is part of the first placement. Every bit
-// carries the residence time of its reconstructed arrival edge and the drift
-// counter that goes with it.
+// that bit period 5 or 3 cycles long. A restart places the picker again at
+// the next transition and keeps delivering bits at the old place until then.
+// Moves count in the drift counter only while count_moves is set (the
+// receiver is locked), so the settling after reset or after loss of lock is
+// part of the first placement. Every bit carries the residence time of its
+// reconstructed arrival edge and the drift counter that goes with it.
 module nbk_phase_picker #(
     parameter integer MOVE_VOTES = 4
 ) (
@@ -42,6 +43,8 @@ module nbk_phase_picker #(
 
   reg sample_prev_reg;
   reg placed_reg;
+  reg replace_reg;
+  reg skip_reg;
   reg [1:0] slot_reg;
   reg [VOTE_W-1:0] late_votes_reg;
   reg [VOTE_W-1:0] early_votes_reg;
@@ -59,6 +62,8 @@ module nbk_phase_picker #(
   wire on_target = level_change && (slot_reg == SLOT_EDGE);
   wire apply_later = move_later_reg && (slot_reg == SLOT_EDGE);
   wire apply_earlier = move_earlier_reg && (slot_reg == SLOT_EDGE);
+  wire replace_now = placed_reg && (replace_reg || restart) && level_change;
+  wire take_sample = placed_reg && (slot_reg == SLOT_SAMPLE);
 
   // Input history, kept running through reset so that the first cycle after
   // it already sees real transitions
@@ -68,8 +73,10 @@ module nbk_phase_picker #(
 
   // Placement, slots and moves
   always @(posedge clk) begin
-    if (rst || restart) begin
+    if (rst) begin
       placed_reg       <= 1'b0;
+      replace_reg      <= 1'b0;
+      skip_reg         <= 1'b0;
       slot_reg         <= SLOT_SAMPLE;
       late_votes_reg   <= {VOTE_W{1'b0}};
       early_votes_reg  <= {VOTE_W{1'b0}};
@@ -80,7 +87,28 @@ module nbk_phase_picker #(
         placed_reg <= 1'b1;
         slot_reg   <= SLOT_LATE;
       end
+    end else if (replace_now) begin
+      // A transition in the sampling slot was sampled as the new bit already,
+      // so the sample two cycles on is skipped to avoid taking that bit twice
+      replace_reg      <= 1'b0;
+      skip_reg         <= (slot_reg == SLOT_SAMPLE);
+      slot_reg         <= SLOT_LATE;
+      late_votes_reg   <= {VOTE_W{1'b0}};
+      early_votes_reg  <= {VOTE_W{1'b0}};
+      move_later_reg   <= 1'b0;
+      move_earlier_reg <= 1'b0;
+    end else if (restart) begin
+      replace_reg      <= 1'b1;
+      slot_reg         <= slot_reg + 2'd1;
+      late_votes_reg   <= {VOTE_W{1'b0}};
+      early_votes_reg  <= {VOTE_W{1'b0}};
+      move_later_reg   <= 1'b0;
+      move_earlier_reg <= 1'b0;
     end else begin
+      if (take_sample) begin
+        skip_reg <= 1'b0;
+      end
+
       if (apply_later) begin
         slot_reg       <= SLOT_EDGE;
         move_later_reg <= 1'b0;
@@ -133,8 +161,8 @@ module nbk_phase_picker #(
       bit_arrival_reg <= 16'h0000;
       bit_drift_reg   <= {NBK_DRIFT_W{1'b0}};
     end else begin
-      bit_valid_reg <= placed_reg && !restart && (slot_reg == SLOT_SAMPLE);
-      if (placed_reg && (slot_reg == SLOT_SAMPLE)) begin
+      bit_valid_reg <= take_sample && !skip_reg;
+      if (take_sample) begin
         bit_value_reg   <= sample;
         bit_arrival_reg <= res_time - ARRIVAL_OFFSET;
         bit_drift_reg   <= drift_reg;

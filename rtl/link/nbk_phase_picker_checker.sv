@@ -4,6 +4,7 @@ module nbk_phase_picker_checker (
     input logic       rst,
     input logic       restart,
     input logic       placed,
+    input logic       replace,
     input logic [1:0] slot,
     input logic       move_later,
     input logic       move_earlier,
@@ -26,9 +27,10 @@ module nbk_phase_picker_checker (
   int cycles_since_bit;
   bit bit_seen;
 
-  // One bit per period of 3 to 5 cycles while placed
+  // One bit per period of 3 to 5 cycles while placed, except across a new
+  // placement after a restart
   always @(posedge clk) begin
-    if (rst || !reset_seen || restart || !placed) begin
+    if (rst || !reset_seen || restart || replace || !placed) begin
       bit_seen         <= 1'b0;
       cycles_since_bit <= 0;
     end else if (bit_valid) begin
@@ -77,6 +79,7 @@ bind nbk_phase_picker nbk_phase_picker_checker u_phase_picker_checker (
     .rst         (rst),
     .restart     (restart),
     .placed      (placed_reg),
+    .replace     (replace_reg || skip_reg),
     .slot        (slot_reg),
     .move_later  (move_later_reg),
     .move_earlier(move_earlier_reg),
