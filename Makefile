@@ -18,6 +18,8 @@
 #   BENCH_link_tb_FLAGS := -Wno-WIDTH          (optional, testbench waivers)
 #   BENCH_link_tb_OPT   := -O1                 (optional, C++ optimization,
 #                                               Verilator's default is -Os)
+#   BENCH_link_tb_MK    := dv/link/build.mk    (optional, read after
+#                                               Verilator's makefile)
 #
 #   TESTS += link_basic
 #   TEST_link_basic_BENCH   := link_tb
@@ -186,6 +188,7 @@ $$(BENCH_DIR)/$(1)/sim: FORCE
 	  echo "build: $(1) FAILED, see $$(BENCH_DIR)/$(1)/build.log"; exit 1; \
 	fi
 	@if ! $$(MAKE) --no-print-directory -C $$(BENCH_DIR)/$(1) -f V$$(BENCH_$(1)_TOP).mk \
+	    $$(if $$(BENCH_$(1)_MK),-f $$(abspath $$(BENCH_$(1)_MK))) \
 	    $$(if $$(BENCH_$(1)_OPT),OPT_FAST=$$(BENCH_$(1)_OPT) OPT_GLOBAL=$$(BENCH_$(1)_OPT)) \
 	    >> $$(BENCH_DIR)/$(1)/build.log 2>&1; then \
 	  grep -E -B2 -A4 'error' $$(BENCH_DIR)/$(1)/build.log | head -60; \

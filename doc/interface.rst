@@ -800,6 +800,27 @@ comes while records of the oldest pending epoch remain undecided, those records 
 ``STALE_EPOCH`` (in triggered and combined modes). Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
 never cause this.
 
+Burst capacity
+~~~~~~~~~~~~~~
+
+A chip in triggered mode takes a burst of 1,800 hits without loss when the
+burst has this shape. Every hit has one sample. The hits go to the 64
+channels in turn, one hit per cycle, which gives every channel one hit every
+64 cycles. The whole burst lies inside the window of one accepted trigger.
+With the reset values of ``PRE`` (64) and ``HORIZON`` (256), the trigger time
+*T* is 64 cycles after the first hit, and ``POST`` = 1,735 puts the last hit
+on ``T + POST``.
+
+The shape follows from the figures above. At the reset values a channel is
+busy for at most 3 + ``CONV_TIMEOUT`` + 1 + ``HOLDOFF`` = 56 cycles after its
+edge, so it is idle again before its next hit. It never has more than four
+hits within ``HORIZON`` ticks, and the chip delivers one record per cycle,
+which is what the loss-free rate of the merge allows. Every hit of the burst
+is tagged and leaves at one packet per 360 cycles, 648,000 cycles for the
+whole burst, so the hit buffer must hold the burst at once. It can, because
+the buffer takes hits until 2,044 entries are used. The trigger's summary
+then counts 1,800 hits and no drops.
+
 Timing unit
 -----------
 

@@ -13,7 +13,7 @@ module nbk_link_line #(
   logic delayed = 1'b0;
   logic flip = 1'b0;
 
-  assign dout = delayed ^ flip;
+  assign dout = line_cut[LINE] ? 1'b0 : delayed ^ flip;
 
   // Transport delay, read at every input change so that a step takes effect
   // while traffic flows. Transitions are at least 4 cycles apart, so a step

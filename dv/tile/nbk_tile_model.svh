@@ -1,5 +1,8 @@
 // Transaction-level reference model of a tile and its scoreboard
 
+// A cut line is held low, a dead link
+bit line_cut [MAX_LINES];
+
 typedef struct {
   int channel;
   longint when;
@@ -17,6 +20,12 @@ typedef struct {
   longint commit;
   logic [15:0] age;
 } trig_sent_t;
+
+typedef struct {
+  longint from;      // the write was executed in a cycle from `from` to `to`
+  longint to;
+  logic [31:0] value;
+} mode_change_t;
 
 // One expected or observed packet toward the controller
 typedef struct {
@@ -44,7 +53,7 @@ function automatic reg_access_t reg_access(logic [7:0] addr);
     NBK_REG_ACTION, NBK_REG_LINK_RESET: return REG_WO;
     NBK_REG_CH_HITS, NBK_REG_CH_DROPS, NBK_REG_CH_TIMEOUTS, NBK_REG_CH_LATE_DONE,
     NBK_REG_BUF_DROPS, NBK_REG_TRIG_ACCEPTED, NBK_REG_TRIG_LATE, NBK_REG_TRIG_BUSY,
-    NBK_REG_TRIG_MISSED, NBK_REG_SYNC_COUNT, NBK_REG_STALE: return REG_COUNTER;
+    NBK_REG_TRIG_MISSED, NBK_REG_SYNC_COUNT, NBK_REG_STALE, NBK_REG_HOLD_REFUSED: return REG_COUNTER;
     NBK_REG_CHIP_ID, NBK_REG_MODE, NBK_REG_ROUTE, NBK_REG_COMMAND_MASK, NBK_REG_CMD_ENABLE,
     NBK_REG_PORT_MODE, NBK_REG_PORT_TEST_TIME, NBK_REG_WEIGHT, NBK_REG_HOP_LIMIT,
     NBK_REG_LOCK_CFG, NBK_REG_HORIZON, NBK_REG_LATENCY, NBK_REG_PRE, NBK_REG_POST,
@@ -139,6 +148,20 @@ class nbk_tile_model;
   int trig_missed [MAX_CHIPS];
   int flagged_summaries [MAX_CHIPS];   // in the current window
 
+  // Trigger sources and registers whose write time matters: every write of
+  // MODE is kept with the cycles between which it was executed
+  mode_change_t mode_changes [MAX_CHIPS][$];
+  int fifo_slack = 100;   // cycles a releasable channel FIFO head may wait in the merge
+  int root_delay = -1;    // effective delay of the controller's link, when a test needs exact ages
+
+  // Per-channel counters since reset or clear, and error events of the window
+  int ch_hits [MAX_CHIPS][NBK_NUM_CHANNELS];
+  int ch_drops [MAX_CHIPS][NBK_NUM_CHANNELS];
+  int ch_timeouts [MAX_CHIPS][NBK_NUM_CHANNELS];
+  int ch_late_done [MAX_CHIPS][NBK_NUM_CHANNELS];
+  int error_events [MAX_CHIPS][NBK_NUM_ERR_CLASSES];
+  bit error_sources [MAX_CHIPS][NBK_NUM_ERR_CLASSES][64];
+
   // Observed packets of the current window, by chip index
   record_t seen [MAX_CHIPS][$];
   record_t seen_errors [MAX_CHIPS][$];
@@ -162,11 +185,27 @@ class nbk_tile_model;
     first_sync[k] = -1;
     for (int c = 0; c < NBK_NUM_CHANNELS; c++) busy_until[k][c] = 0;
     last_trig[k] = -1;
+    mode_changes[k].delete();
+    clear_channel_counters(k);
     trig_seen[k] = 0;
     trig_accepted[k] = 0;
     trig_late[k] = 0;
     trig_busy[k] = 0;
     trig_missed[k] = 0;
+  endfunction
+
+  function void clear_channel_counters(int k);
+    for (int c = 0; c < NBK_NUM_CHANNELS; c++) begin
+      ch_hits[k][c] = 0;
+      ch_drops[k][c] = 0;
+      ch_timeouts[k][c] = 0;
+      ch_late_done[k][c] = 0;
+    end
+  endfunction
+
+  function void count_error(int k, int class_id, int source, int n = 1);
+    error_events[k][class_id] += n;
+    error_sources[k][class_id][source] = 1;
   endfunction
 
   function int index_of_id(logic [6:0] id);
@@ -181,6 +220,36 @@ class nbk_tile_model;
   function void note_write(int k, logic [7:0] addr, logic [31:0] data);
     if (reg_access(addr) == REG_RW) regs[k][addr] = data & reg_mask(addr);
     if (addr == NBK_REG_CHIP_ID) chip_id[k] = data[6:0];
+    if (addr == NBK_REG_ACTION && data[4]) clear_channel_counters(k);
+    if (addr == NBK_REG_MODE)
+      mode_changes[k].push_back('{from: now_edge(), to: now_edge(), value: regs[k][addr]});
+  endfunction
+
+  // MODE write executed somewhere between the command's sending and its reply
+  function void note_mode(int k, logic [31:0] data, longint from, longint to);
+    regs[k][NBK_REG_MODE] = data & reg_mask(NBK_REG_MODE);
+    mode_changes[k].push_back('{from: from, to: to, value: regs[k][NBK_REG_MODE]});
+  endfunction
+
+  // MODE in cycle `when`; ambiguous while a write of other sources may be executing
+  function logic [31:0] mode_at(int k, longint when, logic [5:0] sources, output bit ambiguous);
+    logic [31:0] value = NBK_RST_MODE;
+    ambiguous = 0;
+    if (mode_changes[k].size() == 0) return regs[k][NBK_REG_MODE];
+    foreach (mode_changes[k][i]) begin
+      if (when > mode_changes[k][i].to) value = mode_changes[k][i].value;
+      else if (when >= mode_changes[k][i].from &&
+               ((value ^ mode_changes[k][i].value) & 32'(sources)) != 0)
+        ambiguous = 1;
+    end
+    return value;
+  endfunction
+
+  // Cycle whose tile time is `t`, in the time base of the sync in force at `anchor`
+  function longint cycle_of_time(int k, logic [31:0] t, longint anchor, output bit known);
+    int epoch;
+    logic [31:0] base = tile_time(k, anchor, known, epoch);
+    return anchor + longint'($signed(t - base));
   endfunction
 
   function void note_disc(int k, int channel, longint when);
@@ -212,6 +281,10 @@ class nbk_tile_model;
       loss_from[k] = -1;
       loss_to[k] = -1;
       flagged_summaries[k] = 0;
+      foreach (error_events[k][c]) begin
+        error_events[k][c] = 0;
+        foreach (error_sources[k][c][s]) error_sources[k][c][s] = 0;
+      end
     end
     trigs.delete();
     window_first_sync = syncs.size();
@@ -258,12 +331,25 @@ class nbk_tile_model;
 
   typedef struct {
     int channel;
-    longint when;
+    longint when;          // cycle of the stamp
     logic [31:0] stamp;
     int epoch;
     int samples;
     logic [7:0] codes [4];
+    longint written;       // edge at which the entry is written, earliest and latest
+    longint written_max;
+    bit run;               // channel drop run, stamped with its first hit
+    longint last_when;
+    int count;
   } hit_t;
+
+  typedef struct {
+    longint test;          // cycle in which the channel tests idle
+    int order;             // cross 0, self 1, periodic 2
+    longint when;          // cycle of the stamp
+    int channel;
+    int origin;            // channel of the edge, -1 for a periodic firing
+  } start_t;
 
   typedef struct {
     logic [6:0] id;
@@ -274,65 +360,307 @@ class nbk_tile_model;
     longint moment;
     longint arrival_max;
     int hits;
+    int drops;
   } trig_state_t;
 
-  // Hits taken by chip k in this window, checked against the converter log
+  function hit_t new_hit(int k, int channel, longint when);
+    hit_t h;
+    bit known;
+    h.channel = channel;
+    h.when = when;
+    h.stamp = tile_time(k, when, known, h.epoch);
+    if (!known)
+      fail($sformatf("model: chip %0d channel %0d stamp at cycle %0d has no known tile time", k,
+                     channel, when));
+    h.samples = 0;
+    foreach (h.codes[i]) h.codes[i] = '0;
+    h.written = 0;
+    h.written_max = 0;
+    h.run = 0;
+    h.last_when = when;
+    h.count = 0;
+    return h;
+  endfunction
+
+  // Periodic firings of chip k from `first` to `last`, power-of-two PERIOD only
+  function void periodic_firings(int k, longint first, longint last, ref longint firings [$]);
+    longint period = (regs[k][NBK_REG_PERIOD] == 0) ? 64'h1_0000_0000 :
+                     longint'(regs[k][NBK_REG_PERIOD]);
+    longint f = first;
+    bit any_on = 0;
+    bit ambiguous;
+    logic [31:0] mode;
+    mode = mode_at(k, first, 6'h10, ambiguous);
+    any_on = mode[4] || ambiguous;
+    foreach (mode_changes[k][i])
+      if (mode_changes[k][i].to >= first && mode_changes[k][i].value[4]) any_on = 1;
+    if (!any_on) return;
+    if ((period & (period - 1)) != 0) begin
+      fail($sformatf("model: chip %0d periodic PERIOD %0d is not a power of two", k, period));
+      return;
+    end
+    while (f <= last) begin
+      bit known;
+      bit known_next;
+      int epoch;
+      int s = sync_at(k, f, known);
+      logic [31:0] t = tile_time(k, f, known, epoch);
+      longint next;
+      if (!known) begin
+        mode = mode_at(k, f, 6'h10, ambiguous);
+        if (mode[4] || ambiguous) begin
+          fail($sformatf("model: chip %0d periodic trigger on at cycle %0d, where the tile time is not known",
+                         k, f));
+          return;
+        end
+        f++;
+        continue;
+      end
+      next = f + ((period - (longint'(t) % period)) % period);
+      if (next > last) break;
+      if (sync_at(k, next, known_next) != s || !known_next) begin
+        f++;
+        continue;
+      end
+      mode = mode_at(k, next, 6'h10, ambiguous);
+      if (ambiguous)
+        fail($sformatf("model: chip %0d periodic firing at cycle %0d during a MODE write", k, next));
+      else if (mode[4]) firings.push_back(next);
+      f = next + 1;
+    end
+  endfunction
+
+  // Channel sequences of chip k in this window from every trigger source,
+  // checked against the converter log, then the channel FIFOs with drop runs
   function void predict_hits(int k, ref hit_t hits [$]);
-    disc_edge_t sorted [$];
+    start_t starts [$];
+    hit_t entries [NBK_NUM_CHANNELS][$];
+    longint seq_from [NBK_NUM_CHANNELS][$];
+    longint seq_to [NBK_NUM_CHANNELS][$];
     conversion_t conv [NBK_NUM_CHANNELS][$];
+    longint firings [$];
     int samples = int'(regs[k][NBK_REG_SAMPLES][1:0]) + 1;
     int holdoff = int'(regs[k][NBK_REG_HOLDOFF][7:0]);
     int timeout = int'(regs[k][NBK_REG_CONV_TIMEOUT][7:0]);
     int horizon = int'(regs[k][NBK_REG_HORIZON][15:0]);
-    bit self_on = regs[k][NBK_REG_MODE][2];
     logic [63:0] enable = {regs[k][NBK_REG_CH_ENABLE_HI], regs[k][NBK_REG_CH_ENABLE_LO]};
+    logic [63:0] inject_mask = {regs[k][NBK_REG_INJ_MASK_HI], regs[k][NBK_REG_INJ_MASK_LO]};
+    longint last = now_edge();
 
-    if (regs[k][NBK_REG_MODE][5:3] != 0)
-      fail($sformatf("model: chip %0d uses a trigger source the model does not cover", k));
     foreach (conversions[k][i]) conv[conversions[k][i].channel].push_back(conversions[k][i]);
-    sorted = discs[k];
-    sorted.sort(x) with (x.when);
+    for (int c = 0; c < NBK_NUM_CHANNELS; c++) begin
+      seq_from[c].push_back(-1);
+      seq_to[c].push_back(busy_until[k][c]);
+    end
 
-    foreach (sorted[i]) begin
-      automatic int c = sorted[i].channel;
-      automatic longint n = sorted[i].when;
+    // Self and cross from the discriminator edges
+    foreach (discs[k][i]) begin
+      automatic int c = discs[k][i].channel;
+      automatic longint n = discs[k][i].when;
+      automatic bit ambiguous;
+      automatic logic [31:0] mode = mode_at(k, n + 2, 6'h0C, ambiguous);
+      if (ambiguous)
+        fail($sformatf("model: chip %0d channel %0d edge at cycle %0d during a MODE write", k, c, n));
+      if (!enable[c]) continue;
+      if (mode[2]) starts.push_back('{test: n + 2, order: 1, when: n, channel: c, origin: c});
+      if (mode[3])
+        for (int c2 = 0; c2 < NBK_NUM_CHANNELS; c2++)
+          if (enable[c2]) starts.push_back('{test: n + 3, order: 0, when: n, channel: c2, origin: c});
+    end
+
+    // Periodic forced triggers
+    periodic_firings(k, window_start, last, firings);
+    foreach (firings[i])
+      for (int c = 0; c < NBK_NUM_CHANNELS; c++)
+        if (enable[c])
+          starts.push_back('{test: firings[i], order: 2, when: firings[i], channel: c, origin: -1});
+
+    starts.sort(x) with (x.test * 4 + longint'(x.order));
+
+    foreach (starts[i]) begin
+      automatic start_t st = starts[i];
+      automatic int c = st.channel;
       automatic hit_t h;
-      automatic bit known;
-      automatic longint next_start;
-      if (!enable[c] || !self_on) continue;
-      if (n + 2 < busy_until[k][c]) continue;
-      h.channel = c;
-      h.when = n;
-      h.stamp = tile_time(k, n, known, h.epoch);
-      if (!known)
-        fail($sformatf("model: chip %0d channel %0d edge at cycle %0d has no known tile time",
-                       k, c, n));
-      h.samples = 0;
-      next_start = n + 3;
+      automatic longint next_start = st.test + 1;
+      automatic longint finish = -1;
+      if (st.test < busy_until[k][c]) continue;
+      if (st.order == 0 && st.origin != c)
+        foreach (seq_from[st.origin][j])
+          if (seq_from[st.origin][j] < st.test - 1 && seq_to[st.origin][j] > st.test - 1)
+            fail($sformatf("model: chip %0d cross trigger from channel %0d at cycle %0d, whose channel was not idle",
+                           k, st.origin, st.when));
+      h = new_hit(k, c, st.when);
       for (int s = 0; s < samples; s++) begin
         automatic conversion_t cv;
+        automatic longint deadline = next_start + timeout;
+        if (st.when + horizon - 3 < deadline) deadline = st.when + horizon - 3;
+        if (deadline < next_start) deadline = next_start;
         if (conv[c].size() == 0) begin
           fail($sformatf("chip %0d channel %0d: hit at cycle %0d sample %0d, no adc_start seen",
-                         k, c, n, s));
+                         k, c, st.when, s));
           break;
         end
         cv = conv[c].pop_front();
         check(cv.start_when == next_start,
               $sformatf("chip %0d channel %0d: hit at cycle %0d sample %0d: adc_start in cycle %0d, expected %0d",
-                        k, c, n, s, cv.start_when, next_start));
-        if (cv.done_when > cv.start_when + timeout || cv.done_when > n + horizon - 3)
-          fail($sformatf("model: chip %0d channel %0d conversion past its deadline", k, c));
-        h.codes[s] = cv.code;
-        h.samples++;
-        next_start = cv.done_when + 1;
-        busy_until[k][c] = cv.done_when + 1 + holdoff;
+                        k, c, st.when, s, cv.start_when, next_start));
+        if (cv.done_when <= deadline) begin
+          h.codes[s] = cv.code;
+          h.samples++;
+          finish = cv.done_when;
+          next_start = cv.done_when + 1;
+        end else begin
+          // Aborted; the converter answers later, with no conversion running
+          finish = deadline;
+          ch_timeouts[k][c]++;
+          count_error(k, NBK_ERR_CONV_TIMEOUT, c);
+          ch_late_done[k][c]++;
+          count_error(k, NBK_ERR_LATE_DONE, c);
+          break;
+        end
       end
-      hits.push_back(h);
+      if (finish < 0) continue;
+      busy_until[k][c] = finish + 1 + holdoff;
+      seq_from[c].push_back(st.test);
+      seq_to[c].push_back(busy_until[k][c]);
+      if (h.samples == 0) continue;
+      h.written = finish + 1;
+      h.written_max = finish + 1;
+      entries[c].push_back(h);
     end
     for (int c = 0; c < NBK_NUM_CHANNELS; c++)
       foreach (conv[c][i])
         fail($sformatf("chip %0d channel %0d: unexpected conversion started in cycle %0d", k, c,
                        conv[c][i].start_when));
+
+    // Injection: one entry a channel, after the channel's older sequences
+    begin
+      automatic bit known;
+      automatic bit ambiguous;
+      automatic logic [31:0] inject_time = regs[k][NBK_REG_INJ_TIME];
+      automatic longint at = cycle_of_time(k, inject_time, last, known);
+      automatic int epoch;
+      automatic logic [31:0] mode;
+      if (known && at >= window_start && at <= last &&
+          tile_time(k, at, known, epoch) == inject_time && known) begin
+        mode = mode_at(k, at, 6'h20, ambiguous);
+        if (ambiguous)
+          fail($sformatf("model: chip %0d injection at cycle %0d during a MODE write", k, at));
+        if (mode[5])
+          for (int c = 0; c < NBK_NUM_CHANNELS; c++) begin
+            automatic hit_t h;
+            if (!inject_mask[c]) continue;
+            h = new_hit(k, c, at);
+            h.samples = 1;
+            h.codes[0] = regs[k][NBK_REG_INJ_CODE][7:0];
+            h.written = at + 2;
+            foreach (entries[c][j])
+              if (entries[c][j].when <= at && entries[c][j].written > h.written)
+                h.written = entries[c][j].written;
+            h.written_max = h.written + 4;
+            entries[c].push_back(h);
+          end
+      end
+    end
+
+    for (int c = 0; c < NBK_NUM_CHANNELS; c++) fifo_channel(k, c, horizon, entries[c], hits);
+  endfunction
+
+  // Four-entry FIFO of one channel: every entry leaves no earlier than it is
+  // releasable and at most fifo_slack cycles later; a state that depends on
+  // where in that band an entry leaves is reported as undecidable
+  function void fifo_channel(int k, int c, int horizon, ref hit_t entries [$], ref hit_t hits [$]);
+    longint leave_lo [$];
+    longint leave_hi [$];
+    bit run_open = 0;
+    hit_t run;
+    longint run_lo;
+    longint run_hi;
+    entries.sort(x) with (x.written);
+
+    foreach (entries[i]) begin
+      automatic hit_t e = entries[i];
+      automatic int occupied_min = 0;
+      automatic int occupied_max = 0;
+      if (run_open) begin
+        // The run is written once two entries are free
+        if (e.written_max < run_lo) begin
+          run.count++;
+          run.last_when = e.when;
+          ch_drops[k][c]++;
+          count_error(k, NBK_ERR_CHANNEL_DROP, c);
+          continue;
+        end
+        if (e.written <= run_hi + 2) begin
+          fail($sformatf("model: chip %0d channel %0d hit at cycle %0d completes while its drop run may be written",
+                         k, c, e.when));
+          continue;
+        end
+        close_run(k, c, run, run_lo, run_hi, horizon, leave_lo, leave_hi, hits);
+        run_open = 0;
+      end
+      foreach (leave_lo[j]) begin
+        if (leave_lo[j] > e.written_max) occupied_min++;
+        if (leave_hi[j] > e.written) occupied_max++;
+      end
+      if (occupied_max < NBK_CHANNEL_FIFO_DEPTH) begin
+        add_entry(e, horizon, leave_lo, leave_hi);
+        ch_hits[k][c]++;
+        hits.push_back(e);
+      end else if (occupied_min >= NBK_CHANNEL_FIFO_DEPTH) begin
+        run = e;
+        run.run = 1;
+        run.samples = 0;
+        run.count = 1;
+        run.last_when = e.when;
+        run_open = 1;
+        ch_drops[k][c]++;
+        count_error(k, NBK_ERR_CHANNEL_DROP, c);
+        // Two free: the second oldest entry present has left
+        begin
+          automatic int present = 0;
+          automatic int need = 0;
+          foreach (leave_lo[j]) if (leave_hi[j] > e.written) present++;
+          need = present - 2;
+          run_lo = 0;
+          run_hi = 0;
+          foreach (leave_lo[j])
+            if (leave_hi[j] > e.written) begin
+              need--;
+              if (need == 0) begin
+                run_lo = leave_lo[j];
+                run_hi = leave_hi[j];
+              end
+            end
+        end
+      end else begin
+        fail($sformatf("model: chip %0d channel %0d FIFO state for the hit at cycle %0d not decidable (%0d to %0d entries)",
+                       k, c, e.when, occupied_min, occupied_max));
+      end
+    end
+    if (run_open) close_run(k, c, run, run_lo, run_hi, horizon, leave_lo, leave_hi, hits);
+  endfunction
+
+  function void add_entry(hit_t e, int horizon, ref longint leave_lo [$], ref longint leave_hi [$]);
+    longint lo = e.when + horizon + 1;
+    longint hi;
+    if (e.written > lo) lo = e.written;
+    if (leave_lo.size() > 0 && leave_lo[$] + 1 > lo) lo = leave_lo[$] + 1;
+    hi = lo + fifo_slack;
+    if (leave_hi.size() > 0 && leave_hi[$] + 4 > hi) hi = leave_hi[$] + 4;
+    leave_lo.push_back(lo);
+    leave_hi.push_back(hi);
+  endfunction
+
+  function void close_run(int k, int c, hit_t run, longint run_lo, longint run_hi, int horizon,
+                          ref longint leave_lo [$], ref longint leave_hi [$], ref hit_t hits [$]);
+    if (run.count > 1023 || run.last_when - run.when > 2 ** NBK_RUN_SPAN_W - 1)
+      fail($sformatf("model: chip %0d channel %0d drop run saturates, not modelled", k, c));
+    run.written = run_lo;
+    run.written_max = run_hi;
+    add_entry(run, horizon, leave_lo, leave_hi);
+    leave_hi[$] = run_hi + fifo_slack;
+    hits.push_back(run);
   endfunction
 
   function logic [63:0] hit_packet(int k, hit_t h, int s, bit is_tagged, bit multi,
@@ -375,18 +703,27 @@ class nbk_tile_model;
       automatic longint arrival_min = t.commit + 1;
       automatic longint arrival_max = t.commit + path_max;
 
+      // The root's copy arrives with the controller's age plus the link delay,
+      // and every other chip's copy is older
+      if (root_delay >= 0 && depth[k] == 0) begin
+        age_min = t.commit - t.moment + root_delay;
+        age_max = age_min;
+      end else if (root_delay >= 0) begin
+        age_min = t.commit - t.moment + root_delay + 1;
+      end
+
       if (last_trig[k] < 0) distance = 1;
       else distance = (int'(t.id) - last_trig[k] + 128) % 128;
       if (distance == 0 || distance > 63) continue;
       for (int m = 1; m < distance; m++) begin
         st = '{id: 7'(last_trig[k] + m), accepted: 0, late: 0, busy: 0, missed: 1, moment: 0,
-               arrival_max: arrival_max, hits: 0};
+               arrival_max: arrival_max, hits: 0, drops: 0};
         ts.push_back(st);
         trig_missed[k]++;
       end
       last_trig[k] = int'(t.id);
       st = '{id: t.id, accepted: 0, late: 0, busy: 0, missed: 0, moment: t.moment,
-             arrival_max: arrival_max, hits: 0};
+             arrival_max: arrival_max, hits: 0, drops: 0};
       if (age_min > latency) st.late = 1;
       else if (age_max > latency)
         fail($sformatf("model: trigger %0d age at chip %0d not decidable (%0d..%0d, L %0d)",
@@ -421,6 +758,28 @@ class nbk_tile_model;
     foreach (hits[i]) begin
       automatic int match = -1;
       automatic int match_count = 0;
+      if (hits[i].run) begin
+        // Counted by every accepted trigger whose window overlaps the run
+        foreach (ts[j])
+          if (ts[j].accepted && hits[i].last_when >= ts[j].moment - pre &&
+              hits[i].when <= ts[j].moment + post)
+            ts[j].drops += hits[i].count;
+        if (readout != NBK_READOUT_TRIGGERED) begin
+          automatic record_t r;
+          automatic logic [40:0] payload = '0;
+          payload[NBK_RUN_FIRST_HI-8:NBK_RUN_FIRST_LO-8] = hits[i].stamp[23:0];
+          payload[NBK_RUN_COUNT_HI-8:NBK_RUN_COUNT_LO-8] = 10'(hits[i].count);
+          r.kind = NBK_KIND_CTRL;
+          r.bits = control_packet(k, NBK_SUB_DROP_RUN, payload);
+          r.epoch = hits[i].epoch;
+          r.when = hits[i].when;
+          r.may_be_lost = loss_from[k] >= 0 && hits[i].when >= loss_from[k] &&
+                          hits[i].when <= loss_to[k];
+          r.trig = -1;
+          expected.push_back(r);
+        end
+        continue;
+      end
       foreach (ts[j]) begin
         if (ts[j].accepted && hits[i].when >= ts[j].moment - pre &&
             hits[i].when <= ts[j].moment + post) begin
@@ -440,8 +799,9 @@ class nbk_tile_model;
                         hits[i].when <= loss_to[k];
         r.trig = (match >= 0) ? int'(ts[match].id) : -1;
         expected.push_back(r);
-        if (match >= 0) ts[match].hits++;
       end
+      // A summary counts hits, not sample packets
+      if (match >= 0) ts[match].hits++;
     end
 
     // Sync markers at their place between epochs
@@ -478,8 +838,12 @@ class nbk_tile_model;
       payload[NBK_SUM_LATE-8] = ts[j].late;
       payload[NBK_SUM_BUSY-8] = ts[j].busy;
       payload[NBK_SUM_MISSED-8] = ts[j].missed;
-      payload[NBK_SUM_HITS_HI-8:NBK_SUM_HITS_LO-8] = 16'(ts[j].hits);
-      if (ts[j].late || ts[j].busy || ts[j].missed) flagged_summaries[k]++;
+      payload[NBK_SUM_HITS_HI-8:NBK_SUM_HITS_LO-8] = (ts[j].hits > 16'hFFFF) ? 16'hFFFF : 16'(ts[j].hits);
+      payload[NBK_SUM_DROPS_HI-8:NBK_SUM_DROPS_LO-8] = (ts[j].drops > 15'h7FFF) ? 15'h7FFF : 15'(ts[j].drops);
+      if (ts[j].late || ts[j].busy || ts[j].missed) begin
+        flagged_summaries[k]++;
+        count_error(k, NBK_ERR_TRIGGER, 0);
+      end
       r.kind = NBK_KIND_CTRL;
       r.bits = control_packet(k, NBK_SUB_SUMMARY, payload);
       r.epoch = 0;
@@ -526,6 +890,26 @@ class nbk_tile_model;
     else seen[k].push_back(r);
   endfunction
 
+  // Error reports of chip k add up, class by class, to the events the model
+  // counted in this window, and name a source that had such an event
+  function void check_error_reports(int k, string what);
+    int reported [NBK_NUM_ERR_CLASSES];
+    foreach (reported[c]) reported[c] = 0;
+    foreach (seen_errors[k][i]) begin
+      automatic logic [63:0] p = seen_errors[k][i].bits;
+      automatic int class_id = int'(p[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO]);
+      automatic int source = int'(p[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]);
+      reported[class_id] += int'(p[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+      check(error_sources[k][class_id][source],
+            $sformatf("%s: chip %0d error report of class %0d names source %0d, which had no such event",
+                      what, k, class_id, source));
+    end
+    foreach (reported[c])
+      check(reported[c] == error_events[k][c],
+            $sformatf("%s: chip %0d error reports of class %0d count %0d events, the model %0d",
+                      what, k, c, reported[c], error_events[k][c]));
+  endfunction
+
   function bit same_packet(record_t a, record_t b);
     return a.kind == b.kind && a.bits == b.bits;
   endfunction
@@ -567,7 +951,8 @@ class nbk_tile_model;
     predict(k, expected, summaries);
     foreach (expected[i]) begin
       automatic logic [65:0] key = {expected[i].kind, expected[i].bits};
-      if (expected[i].kind == NBK_KIND_CTRL) begin
+      if (expected[i].kind == NBK_KIND_CTRL &&
+          expected[i].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] != NBK_SUB_DROP_RUN) begin
         markers.push_back(expected[i]);
         continue;
       end
@@ -618,6 +1003,25 @@ class nbk_tile_model;
           end
           epoch = int'(r.bits[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO]);
           have_stamp = 0;
+        end else if (sub == NBK_SUB_DROP_RUN) begin
+          // A drop run takes its place in the stream by its first stamp
+          automatic logic [23:0] first = r.bits[NBK_RUN_FIRST_HI:NBK_RUN_FIRST_LO];
+          if (have_stamp)
+            check(!older24(first, last_stamp),
+                  $sformatf("%s: chip %0d drop run stamp %06h after %06h: %s", what, k, first,
+                            last_stamp, packet_str(r.kind, r.bits)));
+          last_stamp = first;
+          have_stamp = 1;
+          if (pending.exists(key) && pending[key] > 0) begin
+            pending[key]--;
+            checked++;
+            check(epoch_of[key] == epoch,
+                  $sformatf("%s: chip %0d drop run of epoch %0d seen in epoch %0d: %s", what, k,
+                            epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+          end else begin
+            fail($sformatf("%s: chip %0d unexpected drop run: %s", what, k,
+                           packet_str(r.kind, r.bits)));
+          end
         end else if (sub == NBK_SUB_TIME_MARKER && r.bits[48:39] == '0 &&
                      (first_sync[k] < 0 || window_first_sync <= first_sync[k])) begin
           // The tile time starts at 0 after reset: its marker may leave before the first sync

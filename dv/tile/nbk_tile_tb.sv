@@ -363,76 +363,163 @@ module nbk_tile_tb #(
   // Bootstrap, probe and sync
   // -------------------------------------------------------------------
 
-  // Breadth-first on the default ID: only one chip with ID 126 is reachable at a time
+  // Reply checks of write_reg, for a write sent in a batch
+  function automatic void check_write(command_t c);
+    reg_access_t access = reg_access(c.addr);
+    if (!c.ok) return;
+    check(c.error == (access == REG_NONE),
+          $sformatf("chip %0d: write %02h reply error bit %0d", c.k, c.addr, c.error));
+    if (access == REG_RW)
+      check((c.value & reg_mask(c.addr)) == (c.data & reg_mask(c.addr)),
+            $sformatf("chip %0d: write %02h = %08h replied %08h", c.k, c.addr, c.data, c.value));
+    model.note_write(c.k, c.addr, c.data);
+  endfunction
+
+  // Breadth-first on the default ID: only one chip with ID 126 is reachable at a time.
+  // Nothing waits for a reply. Commands along one path stay in order, so a chip has
+  // taken its own CHIP_ID write before the next write to ID 126 can reach it.
+  task automatic bootstrap_chips(int chips [$]);
+    command_t commands [$];
+    logic [31:0] command_mask [CHIPS];
+    foreach (command_mask[k]) command_mask[k] = model.regs[k][NBK_REG_COMMAND_MASK];
+    foreach (chips[i]) begin
+      automatic int k = chips[i];
+      if (k != ROOT) begin
+        command_mask[parent[k]] |= 32'b1 << parent_port[k];
+        commands.push_back(make_cmd(parent[k], 1, NBK_REG_COMMAND_MASK, command_mask[parent[k]]));
+      end
+      // The CHIP_ID reply may come from either ID
+      model.chip_id[k] = 7'(k + 1);
+      commands.push_back(make_cmd(k, 1, NBK_REG_CHIP_ID, 32'(k + 1), NBK_CHIP_ID_DEFAULT,
+                                  NBK_CHIP_ID_DEFAULT));
+      commands.push_back(make_cmd(k, 1, NBK_REG_ROUTE, 32'b1 << up_port[k]));
+      commands.push_back(make_cmd(k, 1, NBK_REG_CMD_ENABLE, 32'b1 << up_port[k]));
+    end
+    run_commands(commands);
+    foreach (commands[i]) check_write(commands[i]);
+  endtask
+
   task automatic bootstrap_chip(int k);
-    logic [31:0] value;
-    bit error;
-    bit ok;
-    logic [6:0] id = 7'(k + 1);
-    if (k != ROOT)
-      write_reg(parent[k], NBK_REG_COMMAND_MASK,
-                model.regs[parent[k]][NBK_REG_COMMAND_MASK] | (32'b1 << parent_port[k]));
-    command(k, NBK_CHIP_ID_DEFAULT, 1, NBK_REG_CHIP_ID, 32'(id), value, error, ok, id);
-    check(ok && !error && value[6:0] == id,
-          $sformatf("chip %0d: CHIP_ID write replied %08h error %0d", k, value, error));
-    model.note_write(k, NBK_REG_CHIP_ID, 32'(id));
-    write_reg(k, NBK_REG_ROUTE, 32'b1 << up_port[k]);
-    write_reg(k, NBK_REG_CMD_ENABLE, 32'b1 << up_port[k]);
+    int chips [$] = '{k};
+    bootstrap_chips(chips);
   endtask
 
   task automatic bootstrap();
-    foreach (bfs_order[i]) bootstrap_chip(bfs_order[i]);
-    foreach (bfs_order[i]) begin
-      automatic int k = bfs_order[i];
-      expect_reg(k, NBK_REG_ROUTE, (32'b1 << up_port[k]) | (32'(up_port[k]) << 12) | (32'b1 << 14));
+    command_t commands [$];
+    longint started = now_edge();
+    bootstrap_chips(bfs_order);
+    foreach (bfs_order[i]) commands.push_back(make_cmd(bfs_order[i], 0, NBK_REG_ROUTE, 0));
+    run_commands(commands);
+    foreach (commands[i]) begin
+      automatic int k = commands[i].k;
+      automatic logic [31:0] expected = (32'b1 << up_port[k]) | (32'(up_port[k]) << 12) |
+                                        (32'b1 << 14);
+      if (!commands[i].ok) continue;
+      check(!commands[i].error && commands[i].value == expected,
+            $sformatf("chip %0d: register %02h reads %08h error %0d, expected %08h", k,
+                      NBK_REG_ROUTE, commands[i].value, commands[i].error, expected));
     end
+    $display("bootstrap of %0d chips in %0d cycles", CHIPS, now_edge() - started);
   endtask
 
-  // Probe every chip's upstream port and check the delay against the lines
-  task automatic probe_all();
+  // A probe's reply is in within 900 cycles of the action pulse, counting a
+  // started group and a character on each side, two link delays, the reply
+  // group and the receiver pipeline. A read reaches a chip at least 720 cycles
+  // after the chip sent its ACTION reply, so this much more wait covers it.
+  localparam int PROBE_SETTLE_CYCLES = 500;
+
+  // PROBE_ALL reaches the next chip within 360 cycles (decode, a started group and a
+  // character, the link), and the chip's own probe then takes up to 900
+  localparam int PROBE_ALL_HOP_CYCLES = 400;
+  localparam int PROBE_ALL_SETTLE_CYCLES = 1000;
+
+  // Probe every chip's upstream port by ACTION
+  task automatic probe_start();
     command_t commands [$];
     foreach (bfs_order[i]) begin
       automatic int k = bfs_order[i];
       commands.push_back(make_cmd(k, 1, NBK_REG_ACTION, 32'b1 << up_port[k]));
     end
     run_commands(commands);
-    wait_cycles(1500);
-    commands.delete();
+    foreach (commands[i]) check_write(commands[i]);
+    wait_cycles(PROBE_SETTLE_CYCLES);
+  endtask
+
+  // Probe the whole tile with one write: the root probes its own upstream port and
+  // sends PROBE_ALL downstream, and every chip that takes it probes its upstream port
+  task automatic probe_tile();
+    write_reg(ROOT, NBK_REG_ACTION, (32'b1 << up_port[ROOT]) | 32'h20);
+    wait_cycles(PROBE_ALL_SETTLE_CYCLES + PROBE_ALL_HOP_CYCLES * depth_max());
+  endtask
+
+  function automatic void add_delay_reads(ref command_t commands [$]);
     foreach (bfs_order[i]) begin
       automatic int k = bfs_order[i];
       commands.push_back(make_cmd(k, 0, port_reg(up_port[k], NBK_PREG_DELAY), 0));
       commands.push_back(make_cmd(k, 0, port_reg(up_port[k], NBK_PREG_DRIFT), 0));
     end
-    run_commands(commands);
-    foreach (bfs_order[i]) begin
-      automatic int k = bfs_order[i];
-      automatic logic [31:0] delay = commands[2 * i].value;
-      automatic logic [31:0] drift = commands[2 * i + 1].value;
-      automatic int effective = int'($signed(delay[15:0])) + int'($signed(drift[7:0]));
+  endfunction
+
+  // Probed delay plus drift is the line's delay, on every chip's upstream port
+  function automatic void check_delays(ref command_t commands [$]);
+    foreach (commands[i]) begin
+      automatic int k = commands[i].k;
+      automatic logic [31:0] delay = commands[i].value;
+      automatic logic [31:0] drift;
+      automatic int effective;
+      if (commands[i].write || commands[i].addr != port_reg(up_port[k], NBK_PREG_DELAY)) continue;
+      check(i + 1 < commands.size() && commands[i + 1].k == k &&
+            commands[i + 1].addr == port_reg(up_port[k], NBK_PREG_DRIFT),
+            "bench: DELAY read without its DRIFT read");
+      if (i + 1 >= commands.size()) continue;
+      if (!commands[i].ok || !commands[i + 1].ok) continue;
+      check(!commands[i].error && !commands[i + 1].error,
+            $sformatf("chip %0d: DELAY or DRIFT read replied the error bit", k));
+      drift = commands[i + 1].value;
+      effective = int'($signed(delay[15:0])) + int'($signed(drift[7:0]));
       check(delay[17] && !delay[16] && effective == line_cycles[down_line_of(k)] + 1,
             $sformatf("chip %0d port %0d: DELAY %08h DRIFT %0d, expected effective delay %0d on %s",
                       k, up_port[k], delay, $signed(drift[7:0]), line_cycles[down_line_of(k)] + 1,
                       path_of(k)));
     end
+  endfunction
+
+  // Probe every chip's upstream port and check the delay against the lines
+  task automatic probe_all();
+    command_t commands [$];
+    probe_start();
+    add_delay_reads(commands);
+    run_commands(commands);
+    check_delays(commands);
   endtask
 
   // TIME read on every chip lies between the command's sending and its reply's arrival
-  task automatic check_time_registers(string what);
-    command_t commands [$];
+  function automatic void add_time_reads(ref command_t commands [$]);
     foreach (bfs_order[i]) commands.push_back(make_cmd(bfs_order[i], 0, NBK_REG_TIME, 0));
-    run_commands(commands);
+  endfunction
+
+  function automatic void check_times(string what, ref command_t commands [$]);
     foreach (commands[i]) begin
       automatic int k = commands[i].k;
       automatic bit known_low;
       automatic bit known_high;
       automatic int epoch;
-      automatic logic [31:0] low = model.tile_time(k, commands[i].sent_when, known_low, epoch);
-      automatic logic [31:0] high = model.tile_time(k, commands[i].reply_when, known_high, epoch);
-      if (!commands[i].ok) continue;
+      automatic logic [31:0] low;
+      automatic logic [31:0] high;
+      if (commands[i].write || commands[i].addr != NBK_REG_TIME || !commands[i].ok) continue;
+      low = model.tile_time(k, commands[i].sent_when, known_low, epoch);
+      high = model.tile_time(k, commands[i].reply_when, known_high, epoch);
       check(known_low && known_high && commands[i].value - low <= high - low,
             $sformatf("%s: chip %0d TIME %08h outside %08h..%08h", what, k, commands[i].value,
                       low, high));
     end
+  endfunction
+
+  task automatic check_time_registers(string what);
+    command_t commands [$];
+    add_time_reads(commands);
+    run_commands(commands);
+    check_times(what, commands);
   endtask
 
   logic [6:0] sync_seq = 0;
@@ -474,6 +561,17 @@ module nbk_tile_tb #(
     line_phase[link_b[i]] = phase;
   endtask
 
+  // A phase of 0 would put the line's edges on clock edges, where the link delay
+  // is either k or k + 1, so phases are drawn from 1 ps up
+  function automatic int random_phase();
+    return $urandom_range(1, int'(CLK_PERIOD_PS) - 1);
+  endfunction
+
+  // One step is one sample, and the picker follows it after four late or early
+  // transitions. 8b10b has a transition at least every 5 bits, so that takes at
+  // most 80 cycles, and we wait twice as long before the next step.
+  localparam int STEP_SETTLE_CYCLES = 160;
+
   task automatic step_links_to(int target_cycles [$], int target_phase [$]);
     bit moving = 1;
     while (moving) begin
@@ -481,15 +579,14 @@ module nbk_tile_tb #(
       foreach (link_a[i]) begin
         automatic int now_cycles = line_cycles[link_a[i]];
         if (now_cycles != target_cycles[i]) begin
-          set_line_pair(i, now_cycles + (target_cycles[i] > now_cycles ? 1 : -1),
-                        $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+          set_line_pair(i, now_cycles + (target_cycles[i] > now_cycles ? 1 : -1), random_phase());
           moving = 1;
         end
       end
-      if (moving) wait_cycles(400);
+      if (moving) wait_cycles(STEP_SETTLE_CYCLES);
     end
     foreach (link_a[i]) set_line_pair(i, target_cycles[i], target_phase[i]);
-    wait_cycles(200);
+    wait_cycles(STEP_SETTLE_CYCLES);
   endtask
 
   task automatic random_delays();
@@ -497,7 +594,7 @@ module nbk_tile_tb #(
     int phase [$];
     foreach (link_a[i]) begin
       cycles.push_back($urandom_range(0, 12));
-      phase.push_back($urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+      phase.push_back(random_phase());
     end
     step_links_to(cycles, phase);
   endtask
@@ -547,6 +644,44 @@ module nbk_tile_tb #(
     end while (u_ctl.sops_received != last);
   endtask
 
+  // Wait until every chip has sent `count` hit packets in this window, or `limit` cycles
+  task automatic wait_hits(int count, int limit);
+    longint started = now_edge();
+    bit waiting = 1;
+    while (waiting && now_edge() - started < limit) begin
+      wait_cycles(NBK_CLOCKS_PER_CHAR);
+      waiting = 0;
+      for (int k = 0; k < CHIPS; k++) begin
+        automatic int hits = 0;
+        foreach (model.seen[k][i]) if (model.seen[k][i].kind != NBK_KIND_CTRL) hits++;
+        if (hits < count) waiting = 1;
+      end
+    end
+  endtask
+
+  // Packets that reach the controller after a window is compared and before the
+  // next one starts would be cleared unseen, so their count is kept and checked
+  int compared_seen [CHIPS];
+  int compared_errors [CHIPS];
+
+  function automatic void mark_compared();
+    for (int k = 0; k < CHIPS; k++) begin
+      compared_seen[k] = model.seen[k].size();
+      compared_errors[k] = model.seen_errors[k].size();
+    end
+  endfunction
+
+  function automatic void check_nothing_since_compare(string what);
+    for (int k = 0; k < CHIPS; k++) begin
+      for (int i = compared_seen[k]; i < model.seen[k].size(); i++)
+        fail($sformatf("%s: chip %0d packet after the window was compared: %s", what, k,
+                       packet_str(model.seen[k][i].kind, model.seen[k][i].bits)));
+      for (int i = compared_errors[k]; i < model.seen_errors[k].size(); i++)
+        fail($sformatf("%s: chip %0d error report after the window was compared: %s", what, k,
+                       packet_str(model.seen_errors[k][i].kind, model.seen_errors[k][i].bits)));
+    end
+  endfunction
+
   function automatic int depth_max();
     int d = 0;
     foreach (depth[k]) if (depth[k] > d) d = depth[k];
@@ -586,13 +721,15 @@ module nbk_tile_tb #(
 
   // Common start of every test: reset with random delays, bootstrap
   task automatic reset_and_bootstrap();
-    foreach (link_a[i]) set_line_pair(i, $urandom_range(0, 12),
-                                      $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
+    foreach (link_a[i]) set_line_pair(i, $urandom_range(0, 12), random_phase());
     for (int k = 0; k < CHIPS; k++) begin
       chip_rst_n[k] = 1'b1;
       model.depth[k] = depth[k];
     end
-    model.sync_guard = 1000 + 600 * (depth_max() + 1);
+    // A chip loads a SYNC 215 cycles after its arrival and forwards it once a
+    // started group has ended, so a hop takes under 433 cycles with the link.
+    // The model trusts the new time 480 cycles a hop after the commit.
+    model.sync_guard = 500 + 480 * (depth_max() + 1);
     rst_n = 1'b0;
     wait_cycles(20);
     rst_n = 1'b1;
@@ -609,6 +746,9 @@ module nbk_tile_tb #(
   endtask
 
   `include "nbk_tile_tests.svh"
+  `include "nbk_tile_targets.svh"
+  `include "nbk_tile_modes.svh"
+  `include "nbk_tile_route.svh"
 
   // -------------------------------------------------------------------
   // Test selection and end of run
@@ -640,6 +780,22 @@ module nbk_tile_tb #(
       "tile_link_reset": test_link_reset();
       "tile_sync_pending": test_sync_pending();
       "tile_probe_step": test_probe_step();
+      "tile_throughput": test_throughput();
+      "tile_burst": test_burst();
+      "tile_modes_stream": run_modes_test("tile_modes_stream");
+      "tile_modes_triggered": run_modes_test("tile_modes_triggered");
+      "tile_modes_combined": run_modes_test("tile_modes_combined");
+      "tile_modes_drops": run_modes_test("tile_modes_drops");
+      "tile_modes_counters": run_modes_test("tile_modes_counters");
+      "tile_modes_exact_latency": run_modes_test("tile_modes_exact_latency");
+      "tile_modes_cross_only": run_modes_test("tile_modes_cross_only");
+      "tile_modes_port_test": run_modes_test("tile_modes_port_test");
+      "tile_route_change": test_route_change();
+      "tile_failover": test_failover();
+      "tile_trig_route": test_trig_route();
+      "tile_repick_relock": test_repick_relock();
+      "tile_hop_loop": test_hop_loop();
+      "tile_long_route": test_long_route();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("checks %0d errors %0d", check_count, error_count);

@@ -203,45 +203,90 @@ endtask
 
 task automatic test_align();
   int draws = 5;
+  int hops = -1;
+  int deepest = ROOT;
+  int chips_off = 0;
+  int worst = 0;
   longint shots [$];
   void'($value$plusargs("draws=%d", draws));
+  void'($value$plusargs("hops=%d", hops));
   bring_up();
+  foreach (depth[k]) if (depth[k] > depth[deepest]) deepest = k;
+  $display("deepest chip %0d at %0d hops: %s", deepest, depth[deepest], path_of(deepest));
+  if (hops >= 0)
+    check(depth[deepest] == hops,
+          $sformatf("deepest chip at %0d hops, expected %0d", depth[deepest], hops));
+
+  // One bootstrap, then new delays and phases on every link for each draw
   for (int draw = 0; draw < draws; draw++) begin
-    longint when;
-    int channel;
-    int offset;
+    string what = $sformatf("draw %0d", draw);
     longint started = now_edge();
+    longint steps_done;
+    longint probe_done;
+    longint sync_done;
+    longint reads_done;
+    command_t reads [$];
     if (draw > 0) begin
+      check_nothing_since_compare(what);
       random_delays();
-      probe_all();
+      steps_done = now_edge();
+      probe_tile();
+    end else begin
+      steps_done = started;
     end
+    probe_done = now_edge();
     model.start_window();
     sync_tile();
-    check_time_registers($sformatf("draw %0d", draw));
+    sync_done = now_edge();
 
-    // One instant on every chip, twice
+    // One instant on every chip, twice, while the delays and times are read back
     shots.delete();
     for (int shot = 0; shot < 2; shot++) begin
-      when = now_edge() + 100 + shot * 700;
+      automatic longint when = now_edge() + 100 + shot * 700;
+      automatic int channel = $urandom_range(0, NCH - 1);
+      automatic int offset = random_offset();
       shots.push_back(when);
-      channel = $urandom_range(0, NCH - 1);
-      offset = random_offset();
       for (int k = 0; k < CHIPS; k++) disc_pulse(k, channel, when, offset);
     end
-    drain();
+    add_delay_reads(reads);
+    add_time_reads(reads);
+    run_commands(reads);
+    check_delays(reads);
+    check_times(what, reads);
+    reads_done = now_edge();
+    wait_hits(shots.size(), 20000 + 600 * depth_max());
 
     // Every chip's stamps against the model, any chip that is off with its path
     for (int k = 0; k < CHIPS; k++) begin
       automatic int errors_before = error_count;
-      void'(model.compare(k, $sformatf("draw %0d", draw)));
-      if (error_count != errors_before) begin
-        automatic string expected = "";
-        foreach (shots[s]) begin
-          automatic bit known;
-          automatic int epoch;
-          automatic logic [31:0] t = model.tile_time(k, shots[s], known, epoch);
-          expected = {expected, $sformatf(" %06h", t[23:0])};
+      automatic int hits = 0;
+      automatic string expected = "";
+      automatic logic [23:0] model_stamps [$];
+      void'(model.compare(k, what));
+      foreach (shots[s]) begin
+        automatic bit known;
+        automatic int epoch;
+        automatic logic [31:0] t = model.tile_time(k, shots[s], known, epoch);
+        model_stamps.push_back(t[23:0]);
+        expected = {expected, $sformatf(" %06h", t[23:0])};
+      end
+      foreach (model.seen[k][i]) begin
+        automatic logic [23:0] stamp;
+        automatic int error = 1 << 23;
+        if (model.seen[k][i].kind == NBK_KIND_CTRL) continue;
+        stamp = model.seen[k][i].bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
+        hits++;
+        foreach (model_stamps[s]) begin
+          automatic int d = int'($signed(stamp - model_stamps[s]));
+          if (d < 0) d = -d;
+          if (d < error) error = d;
         end
+        if (error > worst) worst = error;
+      end
+      check(hits == shots.size(),
+            $sformatf("%s: chip %0d sent %0d hits for %0d shots", what, k, hits, shots.size()));
+      if (error_count != errors_before) begin
+        chips_off++;
         foreach (model.seen[k][i])
           if (model.seen[k][i].kind != NBK_KIND_CTRL)
             $display("ERROR draw %0d chip %0d stamp %06h, model%s, path %s", draw, k,
@@ -249,9 +294,19 @@ task automatic test_align();
                      path_of(k));
       end
     end
-    no_error_reports($sformatf("draw %0d", draw));
-    $display("draw %0d done in %0d cycles", draw, now_edge() - started);
+    no_error_reports(what);
+    mark_compared();
+    $display("draw %0d done in %0d cycles: steps %0d, probe %0d, sync %0d, reads %0d, hits %0d",
+             draw, now_edge() - started, steps_done - started, probe_done - steps_done,
+             sync_done - probe_done, reads_done - sync_done, now_edge() - reads_done);
   end
+
+  // Nothing more may come once the tile is quiet
+  drain();
+  check_nothing_since_compare("after the last draw");
+  check(chips_off == 0, $sformatf("%0d chips off over %0d draws", chips_off, draws));
+  $display("alignment: tile %0d x %0d, %0d draws, %0d chips, %0d chips off, worst error %0d ticks, deepest chip %0d at %0d hops",
+           ROWS, COLS, draws, CHIPS, chips_off, worst, deepest, depth[deepest]);
 endtask
 
 // -------------------------------------------------------------------
@@ -582,6 +637,8 @@ task automatic test_link_reset();
   logic [31:0] drift_far;
   int cycles [$];
   int phase [$];
+  bit flushed;
+  record_t markers [$];
   bring_up();
   victim = bfs_order[bfs_order.size() - 1];
   up = up_port[victim];
@@ -616,12 +673,36 @@ task automatic test_link_reset();
   // Both ends, the far one first so that its reply still gets through
   write_reg(victim, NBK_REG_LINK_RESET, 32'b1 << up);
   write_reg(far, NBK_REG_LINK_RESET, 32'b1 << parent_port[victim]);
-  wait_cycles(1000);
+
+  // The victim's only upstream port goes down, so it holds and fails over to
+  // the same port once it locks again. The far end's reset, 4,096 cycles
+  // after its own reply, can take the victim's receiver down once more, so
+  // the controller waits until both resets are over before it releases.
+  wait_cycles(4096 + NBK_LINK_RESET_CYCLES + 3000);
+  wait_failover_report(victim, up, 20000, "link reset");
+  wait_flush_marker(victim, up, up, 20000, "link reset", flushed);
+  check(flushed, "link reset: no flush marker on the upstream port");
+  wait_cycles(2000);
+  take_flush_markers(victim, markers);
+  check(markers.size() >= 1 && markers.size() <= 2,
+        $sformatf("link reset: %0d flush markers, expected one or two", markers.size()));
+  route_write(victim, model.regs[victim][NBK_REG_ROUTE] & 32'h0F, up, "link reset release");
   read_reg(victim, port_reg(up, NBK_PREG_PKT_IN), value);
   check(value > pkt_in_before, "link reset: PKT_IN not kept");
   wait_cycles(6000);
   drain();
   void'(compare_all("across the link reset"));
+  check(reports_of(victim, NBK_ERR_FAILOVER) >= markers.size() &&
+        reports_of(victim, NBK_ERR_FAILOVER) <= 2,
+        $sformatf("link reset: FAILOVER reports count %0d events for %0d flush markers",
+                  reports_of(victim, NBK_ERR_FAILOVER), markers.size()));
+  begin
+    record_t kept [$];
+    foreach (model.seen_errors[victim][i])
+      if (model.seen_errors[victim][i].bits[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] != NBK_ERR_FAILOVER)
+        kept.push_back(model.seen_errors[victim][i]);
+    model.seen_errors[victim] = kept;
+  end
 
   // No delay changed, so both drift counters stay at zero after the resets
   read_reg(victim, port_reg(up, NBK_PREG_DRIFT), drift_near);

@@ -12,12 +12,18 @@ TEST_tile_link_bfm_ARGS := +seed=1 +timeout=400000
 BENCHES += tile_2x2
 BENCH_tile_2x2_F := dv/tile/tile.f
 BENCH_tile_2x2_TOP := nbk_tile_tb
-# The chip is a hierarchical block, compiled once for all tile positions,
-# and the C++ is built at -O1, which cuts the build time several times over
-TILE_FLAGS := -Wno-WIDTH --hierarchical dv/tile/tile_hier.vlt
+# The chip is compiled flat, once as a module for every tile position. A
+# hierarchical block built the chip a second time and took longer. The C++
+# is built at -O1, except the testbench module's own code (tile_build.mk).
+TILE_FLAGS := -Wno-WIDTH
+
+# Alignment needs no more than eight channels a chip. The register tests
+# select pins of channels 8 to 63, but they never run on these benches
+TILE_REDUCED_FLAGS := -Wno-SELRANGE
 
 BENCH_tile_2x2_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=2
 BENCH_tile_2x2_OPT := -O1
+BENCH_tile_2x2_MK := dv/tile/tile_build.mk
 
 TESTS += tile_bootstrap_regs
 TEST_tile_bootstrap_regs_BENCH := tile_2x2
@@ -42,7 +48,7 @@ TEST_tile_backpressure_ARGS := +seed=5 +test=tile_backpressure +timeout=1000000
 TESTS += tile_bitflips
 TEST_tile_bitflips_BENCH := tile_2x2
 TEST_tile_bitflips_ARGS := +seed=6 +test=tile_bitflips +timeout=1000000
-TEST_tile_bitflips_XFAIL := depends on the initial state: a receiver can lose lock under the test's flips where the test expects none
+TEST_tile_bitflips_XFAIL := the tile line monitor sets the running disparity after a code error from the whole code-group, not sub-block by sub-block as the receiver and IEEE 802.3 clause 36 do, so on some initial states (4 and 7 of 1 to 7) its error count differs from the chip's
 
 TESTS += tile_chip_reset
 TEST_tile_chip_reset_BENCH := tile_2x2
@@ -51,45 +57,64 @@ TEST_tile_chip_reset_ARGS := +seed=7 +test=tile_chip_reset +timeout=1000000
 TESTS += tile_link_reset
 TEST_tile_link_reset_BENCH := tile_2x2
 TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
-TEST_tile_link_reset_XFAIL := depends on the initial state: after a soft link reset of both ends the far picker can count a move, so DRIFT reads 1 and DELAY shows asym
 
 # Alignment target: 50 draws on a 4x4 tile and on a 2x10 tile
 BENCHES += tile_4x4
 BENCH_tile_4x4_F := dv/tile/tile.f
 BENCH_tile_4x4_TOP := nbk_tile_tb
-BENCH_tile_4x4_FLAGS := $(TILE_FLAGS) -GROWS=4 -GCOLS=4
+BENCH_tile_4x4_FLAGS := $(TILE_FLAGS) -GROWS=4 -GCOLS=4 -GNCH=8 $(TILE_REDUCED_FLAGS)
 BENCH_tile_4x4_OPT := -O1
+BENCH_tile_4x4_MK := dv/tile/tile_build.mk
 
 BENCHES += tile_2x10
 BENCH_tile_2x10_F := dv/tile/tile.f
 BENCH_tile_2x10_TOP := nbk_tile_tb
-BENCH_tile_2x10_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=10
+BENCH_tile_2x10_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=10 -GNCH=8 $(TILE_REDUCED_FLAGS)
 BENCH_tile_2x10_OPT := -O1
+BENCH_tile_2x10_MK := dv/tile/tile_build.mk
 
-# Three draws on the 4 x 4 tile in every run. The 2 x 10 tile, whose ten-hop
-# bootstrap alone takes over ten minutes, and the 50-draw target runs, about
-# two hours a tile, are registered only with TILE_TARGETS=1
+# Three draws on the 4 x 4 tile in every run. The 2 x 10 tile and the 50-draw
+# target runs are registered only with TILE_TARGETS=1 and run by align-target
 TESTS += tile_align_4x4
 TEST_tile_align_4x4_BENCH := tile_4x4
-TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=3 +timeout=20000000
-TEST_tile_align_4x4_TIMEOUT := 1800
+TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=3 +hops=6 +timeout=2000000
+TEST_tile_align_4x4_TIMEOUT := 900
 
 ifdef TILE_TARGETS
 TESTS += tile_align_2x10
 TEST_tile_align_2x10_BENCH := tile_2x10
-TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +timeout=20000000
-TEST_tile_align_2x10_TIMEOUT := 3600
+TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +hops=10 +timeout=2000000
+TEST_tile_align_2x10_TIMEOUT := 1200
 
 TESTS += tile_align_4x4_target
 TEST_tile_align_4x4_target_BENCH := tile_4x4
-TEST_tile_align_4x4_target_ARGS := +seed=11 +test=tile_align +draws=50 +timeout=200000000
-TEST_tile_align_4x4_target_TIMEOUT := 14400
+TEST_tile_align_4x4_target_ARGS := +seed=11 +test=tile_align +draws=50 +hops=6 +timeout=10000000
+TEST_tile_align_4x4_target_TIMEOUT := 7200
 
 TESTS += tile_align_2x10_target
 TEST_tile_align_2x10_target_BENCH := tile_2x10
-TEST_tile_align_2x10_target_ARGS := +seed=12 +test=tile_align +draws=50 +timeout=200000000
-TEST_tile_align_2x10_target_TIMEOUT := 14400
+TEST_tile_align_2x10_target_ARGS := +seed=12 +test=tile_align +draws=50 +hops=10 +timeout=12000000
+TEST_tile_align_2x10_target_TIMEOUT := 7200
 endif
+
+# Both 50-draw runs to the end, then the figures of each tile from its log.
+# A run without its summary line fails.
+ALIGN_TARGET_TESTS := tile_align_4x4_target tile_align_2x10_target
+
+.PHONY: align-target
+align-target:
+	@status=0; \
+	$(MAKE) --no-print-directory test TILE_TARGETS=1 T="$(ALIGN_TARGET_TESTS)" || status=1; \
+	for name in $(ALIGN_TARGET_TESTS); do \
+	  line=$$(grep -h '^alignment: ' $(TEST_DIR)/$$name.log 2>/dev/null | tail -n 1); \
+	  if [ -z "$$line" ]; then \
+	    echo "align-target: $$name FAILED, no alignment summary in $(TEST_DIR)/$$name.log"; status=1; \
+	  else \
+	    echo "align-target: $$name: $${line#alignment: }"; \
+	    case "$$line" in *", 0 chips off, worst error 0 ticks,"*) ;; *) status=1 ;; esac; \
+	  fi; \
+	done; \
+	exit $$status
 
 # Design review cases: pending hits across two quick syncs, delay steps around a probe
 TESTS += tile_sync_pending

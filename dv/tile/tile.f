@@ -1,7 +1,10 @@
 --timescale 1ps/1ps
 -f rtl/nbk_chip.f
+-f dv/common/chip_checkers.f
 +incdir+rtl/include
 +incdir+dv/tile
++incdir+dv/tile_targets
++incdir+dv/tile_route
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv

@@ -1,0 +1,831 @@
+// Route change, failover, relock and long-route tile tests, included in the tile testbench module
+
+// The chip at row 1, column 1 is moved between its breadth-first parent above
+// it and the chip to its west. Every bench has at least two rows and columns.
+localparam int ROUTE_CHIP = COLS + 1;
+localparam int ROUTE_LOOP [4] = '{0, 1, COLS + 1, COLS};
+
+// Independent receivers on two of the moved chip's transmitters
+wire route_tx_north = link_tx[ROUTE_CHIP][NBK_PORT_NORTH];
+wire route_tx_west = link_tx[ROUTE_CHIP][NBK_PORT_WEST];
+wire route_north_unused;
+wire route_west_unused;
+
+nbk_ctl_bfm #(.NAME("route north monitor")) u_route_north (
+  .clk(clk),
+  .link_rx(route_tx_north),
+  .link_tx(route_north_unused)
+);
+
+nbk_ctl_bfm #(.NAME("route west monitor")) u_route_west (
+  .clk(clk),
+  .link_rx(route_tx_west),
+  .link_tx(route_west_unused)
+);
+
+initial begin
+  u_route_north.reply_enable = 0;
+  u_route_west.reply_enable = 0;
+end
+
+// -------------------------------------------------------------------
+// Topology changes
+// -------------------------------------------------------------------
+
+function automatic void renumber_depths();
+  int order [$];
+  for (int k = 0; k < CHIPS; k++) begin
+    automatic int d = 0;
+    automatic int j = k;
+    while (parent[j] >= 0 && d <= CHIPS) begin
+      d++;
+      j = parent[j];
+    end
+    depth[k] = d;
+    model.depth[k] = d;
+  end
+  for (int d = 0; d < CHIPS; d++)
+    foreach (bfs_order[i]) if (depth[bfs_order[i]] == d) order.push_back(bfs_order[i]);
+  bfs_order = order;
+endfunction
+
+function automatic void move_chip(int k, int new_up);
+  automatic int p = neighbour(k, new_up);
+  if (parent[k] >= 0) children[parent[k]][parent_port[k]] = 1'b0;
+  parent[k] = p;
+  parent_port[k] = (new_up + 2) % 4;
+  up_port[k] = new_up;
+  children[p][(new_up + 2) % 4] = 1'b1;
+  renumber_depths();
+endfunction
+
+// Snake through the tile: along row 0, then back along row 1, and so on
+function automatic void build_snake();
+  int previous = -1;
+  bfs_order.delete();
+  foreach (children[k]) children[k] = '0;
+  for (int r = 0; r < ROWS; r++) begin
+    for (int i = 0; i < COLS; i++) begin
+      automatic int c = (r % 2 == 0) ? i : COLS - 1 - i;
+      automatic int k = r * COLS + c;
+      if (previous < 0) begin
+        parent[k] = -1;
+        up_port[k] = CTL_PORT;
+      end else begin
+        for (int p = 0; p < 4; p++)
+          if (neighbour(k, p) == previous) begin
+            parent[k] = previous;
+            up_port[k] = p;
+            parent_port[k] = (p + 2) % 4;
+            children[previous][(p + 2) % 4] = 1'b1;
+          end
+      end
+      bfs_order.push_back(k);
+      previous = k;
+    end
+  end
+  renumber_depths();
+endfunction
+
+// ROUTE write after which the chip must have the given upstream port. A write
+// reply still shows the upstream port before the write, so a write without
+// hold is followed by a read; a hold write does not move the chip, and a read
+// would wait for the release.
+task automatic route_write(int k, logic [31:0] data, int expected_up, string what);
+  logic [31:0] value;
+  bit error;
+  bit ok;
+  command(k, model.chip_id[k], 1, NBK_REG_ROUTE, data, value, error, ok);
+  check(ok && !error && value[8:0] == data[8:0] && value[14],
+        $sformatf("%s: chip %0d ROUTE write %03h replied %08h error %0d ok %0d", what, k, data,
+                  value, error, ok));
+  model.note_write(k, NBK_REG_ROUTE, data & 32'h0F);
+  if (!data[8]) begin
+    command(k, model.chip_id[k], 0, NBK_REG_ROUTE, 32'h0, value, error, ok);
+  end
+  check(ok && !error && value[14] && int'(value[13:12]) == expected_up,
+        $sformatf("%s: chip %0d ROUTE reads %08h after writing %03h, expected upstream %0d", what,
+                  k, value, data, expected_up));
+endtask
+
+// The controller's ordered route change of chip k onto its port new_up.
+// The new parent must not be a child of k, which holds for every move made here
+task automatic ordered_route_change(int k, int new_up, logic [3:0] extra_mask, string what,
+                                    output longint hold_reply_when);
+  automatic int p = neighbour(k, new_up);
+  automatic int toward = (new_up + 2) % 4;
+  automatic int old_parent = parent[k];
+  automatic int old_port = parent_port[k];
+  automatic logic [3:0] mask_now = model.regs[k][NBK_REG_ROUTE][3:0];
+  command_t commands [$];
+
+  // No failover mask may hold a child's port
+  write_reg(p, NBK_REG_ROUTE, model.regs[p][NBK_REG_ROUTE] & ~(32'b1 << toward));
+
+  // Hold, on the old route
+  route_write(k, 32'(mask_now) | 32'h100, up_port[k], what);
+  hold_reply_when = now_edge();
+
+  // New parent's command mask, then the releasing write on the new route
+  write_reg(p, NBK_REG_COMMAND_MASK, model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << toward));
+  move_chip(k, new_up);
+  route_write(k, (32'b1 << new_up) | 32'(extra_mask), new_up, what);
+  write_reg(old_parent, NBK_REG_COMMAND_MASK,
+            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+endtask
+
+// -------------------------------------------------------------------
+// Counters and reports
+// -------------------------------------------------------------------
+
+task automatic read_port_counter(int k, int p, logic [3:0] index, output int value);
+  logic [31:0] raw;
+  read_reg(k, port_reg(p, index), raw);
+  value = int'(raw);
+endtask
+
+// Counters that no fault of these tests may move, on every connected port
+task automatic expect_clean_ports(string what);
+  command_t commands [$];
+  for (int k = 0; k < CHIPS; k++)
+    for (int p = 0; p < 4; p++)
+      if (connected_ports(k)[p]) begin
+        commands.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_FIFO_OVERFLOW), 0));
+        commands.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_CRC_ERR), 0));
+        commands.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_HOP_KILL), 0));
+      end
+  run_commands(commands);
+  foreach (commands[i])
+    if (commands[i].ok)
+      check(commands[i].value == 0,
+            $sformatf("%s: chip %0d register %02h reads %0d, expected 0", what, commands[i].k,
+                      commands[i].addr, commands[i].value));
+endtask
+
+// Flush markers leave the scoreboard's streams; returns them
+function automatic void take_flush_markers(int k, ref record_t markers [$]);
+  record_t kept [$];
+  foreach (model.seen[k][i]) begin
+    automatic record_t r = model.seen[k][i];
+    if (r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH)
+      markers.push_back(r);
+    else kept.push_back(r);
+  end
+  model.seen[k] = kept;
+endfunction
+
+function automatic int reports_of(int k, logic [3:0] class_id, int source = -1);
+  int events = 0;
+  foreach (model.seen_errors[k][i]) begin
+    automatic logic [63:0] p = model.seen_errors[k][i].bits;
+    if (p[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] == class_id &&
+        (source < 0 || int'(p[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]) == source))
+      events += int'(p[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+  end
+  return events;
+endfunction
+
+// Error reports only of the classes allowed per chip, then the list is cleared
+bit report_allowed [CHIPS][16];
+
+function automatic void allow_reports(int k, logic [3:0] classes [$]);
+  foreach (classes[c]) report_allowed[k][classes[c]] = 1;
+endfunction
+
+function automatic void allow_reports_everywhere(logic [3:0] classes [$]);
+  for (int k = 0; k < CHIPS; k++) allow_reports(k, classes);
+endfunction
+
+function automatic void only_allowed_reports(string what);
+  for (int k = 0; k < CHIPS; k++) begin
+    foreach (model.seen_errors[k][i]) begin
+      automatic logic [63:0] p = model.seen_errors[k][i].bits;
+      if (!report_allowed[k][p[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO]])
+        fail($sformatf("%s: chip %0d error report %s", what, k,
+                       packet_str(model.seen_errors[k][i].kind, p)));
+    end
+    foreach (report_allowed[k][c]) report_allowed[k][c] = 0;
+  end
+endfunction
+
+// Waits for a FAILOVER report of chip k naming new_port
+task automatic wait_failover_report(int k, int new_port, int limit, string what);
+  longint started = now_edge();
+  while (reports_of(k, NBK_ERR_FAILOVER, new_port) == 0 && now_edge() - started < limit)
+    wait_cycles(NBK_CLOCKS_PER_CHAR);
+  check(reports_of(k, NBK_ERR_FAILOVER, new_port) > 0,
+        $sformatf("%s: no FAILOVER report of chip %0d on port %0d within %0d cycles", what, k,
+                  new_port, limit));
+endtask
+
+task automatic wait_flush_marker(int k, int old_port, int new_port, int limit, string what,
+                                 output bit seen);
+  longint started = now_edge();
+  seen = 0;
+  while (!seen && now_edge() - started < limit) begin
+    wait_cycles(NBK_CLOCKS_PER_CHAR);
+    foreach (model.seen[k][i]) begin
+      automatic record_t r = model.seen[k][i];
+      if (r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
+          int'(r.bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == old_port &&
+          int'(r.bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == new_port)
+        seen = 1;
+    end
+  end
+endtask
+
+// Old parent's data FIFO toward the chip reads empty; a held chip is never read
+task automatic wait_fifo_empty(int k, int p, int limit, string what);
+  logic [31:0] level;
+  longint started = now_edge();
+  do begin
+    read_reg(k, port_reg(p, NBK_PREG_FIFO_LEVEL), level);
+  end while (level[3:0] != 0 && now_edge() - started < limit);
+  check(level[3:0] == 0, $sformatf("%s: chip %0d FIFO_LEVEL of port %0d stays %0d", what, k, p,
+                                   level[3:0]));
+endtask
+
+function automatic int subtree_of(int top, ref int members [$]);
+  members.delete();
+  for (int k = 0; k < CHIPS; k++) if (in_subtree(k, top)) members.push_back(k);
+  return members.size();
+endfunction
+
+// Shots on every chip and TIME reads: 0 ticks of error anywhere
+task automatic check_alignment(string what);
+  command_t reads [$];
+  longint shots [$];
+  int hits_before [CHIPS];
+  for (int shot = 0; shot < 2; shot++) begin
+    automatic longint when = now_edge() + 100 + shot * 700;
+    automatic int channel = $urandom_range(0, NCH - 1);
+    automatic int offset = random_offset();
+    shots.push_back(when);
+    for (int k = 0; k < CHIPS; k++) disc_pulse(k, channel, when, offset);
+  end
+  add_delay_reads(reads);
+  add_time_reads(reads);
+  run_commands(reads);
+  check_delays(reads);
+  check_times(what, reads);
+  wait_hits(shots.size(), 20000 + 600 * depth_max());
+  drain();
+  void'(compare_all(what));
+endtask
+
+// -------------------------------------------------------------------
+// Ordered route change while every chip streams
+// -------------------------------------------------------------------
+
+task automatic test_route_change();
+  longint first;
+  longint hold_reply_when;
+  int old_parent;
+  int old_port;
+  int new_parent;
+  int old_line_sops;
+  int new_line_packets;
+  int checked;
+  int members [$];
+  int abort_old_before;
+  int abort_new_before;
+  int value;
+  bring_up();
+  old_parent = parent[ROUTE_CHIP];
+  old_port = parent_port[ROUTE_CHIP];
+  new_parent = neighbour(ROUTE_CHIP, NBK_PORT_WEST);
+  check(MON_CHIP == old_parent && MON_PORT == old_port,
+        "route change: the bench monitor does not listen on the old upstream line");
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_old_before);
+  read_port_counter(new_parent, NBK_PORT_EAST, NBK_PREG_ABORT, abort_new_before);
+  model.start_window();
+  sync_tile();
+
+  // Every chip streams through the change; the moved subtree keeps its line busy
+  first = now_edge() + 200;
+  random_hits(24, first, 16000);
+  void'(subtree_of(ROUTE_CHIP, members));
+  for (int i = 0; i < members.size(); i++)
+    for (int c = 0; c < NCH; c++)
+      for (int n = 0; n < 3; n++)
+        disc_pulse(members[i], c, first + 4000 + n * 900 + c * 20 + i * 7, random_offset());
+  wait_cycles(5000);
+  check(u_mon.sops_received > 0 && u_route_west.sops_received == 0,
+        "route change: no traffic on the old upstream line, or some on the new one, before the change");
+
+  ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, "route change", hold_reply_when);
+
+  // Nothing after the hold reply on the old line; the releasing reply first on the new one
+  old_line_sops = u_mon.sops_received;
+  begin
+    automatic int last = u_mon.rx_q.size() - 1;
+    check(last >= 0 && u_mon.rx_q[last].kind == NBK_KIND_CTRL &&
+          u_mon.rx_q[last].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
+          u_mon.rx_q[last].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
+          u_mon.rx_q[last].bits[NBK_REPLY_DATA_LO + 8],
+          $sformatf("route change: the last packet on the old upstream line is not the hold reply: %s",
+                    last >= 0 ? packet_str(u_mon.rx_q[last].kind, u_mon.rx_q[last].bits) : "none"));
+  end
+  wait_cycles(2000);
+  check(u_route_west.rx_q.size() > 0 && u_route_west.rx_q[0].kind == NBK_KIND_CTRL &&
+        u_route_west.rx_q[0].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
+        u_route_west.rx_q[0].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE,
+        $sformatf("route change: the first packet on the new upstream line is not the releasing reply: %s",
+                  u_route_west.rx_q.size() > 0 ?
+                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
+
+  wait_cycles(16000);
+  drain(20000);
+  new_line_packets = u_route_west.packets_received;
+  check(u_mon.sops_received == old_line_sops,
+        $sformatf("route change: %0d packets on the old upstream line after the hold reply",
+                  u_mon.sops_received - old_line_sops));
+  check(new_line_packets > 10,
+        $sformatf("route change: only %0d packets on the new upstream line", new_line_packets));
+  checked = compare_all("route change");
+  check(checked >= CHIPS * 20, $sformatf("route change: only %0d records checked", checked));
+  no_error_reports("route change");
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, value);
+  check(value == abort_old_before, $sformatf("route change: old parent ABORT moved by %0d",
+                                             value - abort_old_before));
+  read_port_counter(new_parent, NBK_PORT_EAST, NBK_PREG_ABORT, value);
+  check(value == abort_new_before, $sformatf("route change: new parent ABORT moved by %0d",
+                                             value - abort_new_before));
+  expect_clean_ports("route change");
+  $display("route change: chip %0d moved from chip %0d to chip %0d, %0d packets on the new line, hold reply at %0d",
+           ROUTE_CHIP, old_parent, new_parent, new_line_packets, hold_reply_when);
+endtask
+
+// -------------------------------------------------------------------
+// Failover of the mid-tile chip
+// -------------------------------------------------------------------
+
+// Packets the chip started on its north line after `cut`, and the one in
+// progress at the far receiver then: only these may be lost
+function automatic void line_packets(longint cut, int delay, ref rx_packet_t started [$],
+                                     output int in_progress);
+  in_progress = 0;
+  started.delete();
+  foreach (u_route_north.rx_q[i]) begin
+    automatic rx_packet_t p = u_route_north.rx_q[i];
+    automatic longint arrival = p.when + delay;
+    if (arrival + 9 * NBK_CLOCKS_PER_CHAR <= cut) continue;
+    started.push_back(p);
+    if (arrival <= cut) in_progress++;
+  end
+endfunction
+
+function automatic bit was_seen(int k, rx_packet_t p);
+  foreach (model.seen[k][i])
+    if (model.seen[k][i].kind == p.kind &&
+        model.seen[k][i].bits[NBK_PKT_HOP_LO-1:8] == p.bits[NBK_PKT_HOP_LO-1:8] &&
+        model.seen[k][i].bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] ==
+        p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] + 5'(depth[ROUTE_CHIP]))
+      return 1;
+  return 0;
+endfunction
+
+task automatic test_failover();
+  int c = ROUTE_CHIP;
+  int old_parent;
+  int old_port;
+  int new_parent;
+  int members [$];
+  int down_line;
+  int up_line;
+  longint first;
+  longint cut;
+  longint hold_reply_when;
+  bit flushed;
+  record_t markers [$];
+  int lock_before;
+  int lock_after;
+  int abort_before;
+  int abort_after;
+  int far_lock_before;
+  int far_lock_after;
+  int in_progress;
+  int lost;
+  rx_packet_t started [$];
+  logic [31:0] status;
+  bring_up();
+  old_parent = parent[c];
+  old_port = parent_port[c];
+  new_parent = neighbour(c, NBK_PORT_WEST);
+  down_line = line_into(c, up_port[c]);
+  up_line = line_into(old_parent, old_port);
+  void'(subtree_of(c, members));
+
+  // Failover mask {north, west}; the lowest locked port stays upstream
+  route_write(c, (32'b1 << NBK_PORT_NORTH) | (32'b1 << NBK_PORT_WEST), NBK_PORT_NORTH,
+              "failover setup");
+  read_port_counter(c, NBK_PORT_NORTH, NBK_PREG_LOCK_LOSS, lock_before);
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_before);
+  read_port_counter(old_parent, old_port, NBK_PREG_LOCK_LOSS, far_lock_before);
+
+  // Phase 1: the downward line dies in mid-traffic. The chip's own
+  // transmitter still works, so its flush marker arrives and nothing is lost
+  model.start_window();
+  sync_tile();
+  first = now_edge() + 200;
+  random_hits(16, first, 12000);
+  wait_cycles(5000);
+  line_cut[down_line] = 1;
+  cut = now_edge();
+  wait_failover_report(c, NBK_PORT_WEST, 20000, "failover");
+  wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
+  check(flushed, "failover: no flush marker (old north, new west) from the chip");
+  write_reg(new_parent, NBK_REG_COMMAND_MASK,
+            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << NBK_PORT_EAST));
+  move_chip(c, NBK_PORT_WEST);
+  route_write(c, 32'b1 << NBK_PORT_WEST, NBK_PORT_WEST, "failover");
+  write_reg(old_parent, NBK_REG_COMMAND_MASK,
+            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  wait_cycles(12000);
+  drain(10000);
+  take_flush_markers(c, markers);
+  check(markers.size() == 1, $sformatf("failover: %0d flush markers, expected 1", markers.size()));
+  check(reports_of(c, NBK_ERR_FAILOVER) == 1,
+        $sformatf("failover: FAILOVER reports count %0d events, expected 1",
+                  reports_of(c, NBK_ERR_FAILOVER)));
+  void'(compare_all("failover, downward line cut"));
+  allow_reports(c, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_FAILOVER, NBK_ERR_PACKET_ABORT});
+  only_allowed_reports("failover, downward line cut");
+  read_port_counter(c, NBK_PORT_NORTH, NBK_PREG_LOCK_LOSS, lock_after);
+  check(lock_after == lock_before + 1,
+        $sformatf("failover: LOCK_LOSS of the cut port moved by %0d, expected 1",
+                  lock_after - lock_before));
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_after);
+  check(abort_after == abort_before,
+        $sformatf("failover: old parent ABORT moved by %0d with its receive line intact",
+                  abort_after - abort_before));
+  read_reg(c, NBK_REG_STATUS, status);
+  check(status[7] && !status[6], $sformatf("failover: STATUS %08h, expected failover seen and no hold",
+                                           status));
+  mark_compared();
+
+  // Back onto the mended north line by the ordered procedure, mask {north, west}
+  line_cut[down_line] = 0;
+  wait_cycles(4000);
+  ordered_route_change(c, NBK_PORT_NORTH, 4'(1 << NBK_PORT_WEST), "failover return",
+                       hold_reply_when);
+  write_reg(new_parent, NBK_REG_COMMAND_MASK,
+            model.regs[new_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << NBK_PORT_EAST));
+  wait_cycles(2000);
+  check_nothing_since_compare("failover return");
+
+  // Phase 2: both lines die while the subtree saturates its upstream link
+  read_port_counter(c, NBK_PORT_NORTH, NBK_PREG_LOCK_LOSS, lock_before);
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_before);
+  read_port_counter(old_parent, old_port, NBK_PREG_LOCK_LOSS, far_lock_before);
+  model.start_window();
+  sync_tile();
+  first = now_edge() + 200;
+  random_hits(6, first, 12000);
+  foreach (members[i])
+    for (int ch = 0; ch < NCH; ch++)
+      for (int n = 0; n < 6; n++)
+        disc_pulse(members[i], ch, first + 500 + n * 1200 + ch * 13 + i * 5, random_offset());
+  wait_cycles(6000);
+  u_route_north.rx_q.delete();
+  wait_cycles(600);
+  line_cut[down_line] = 1;
+  line_cut[up_line] = 1;
+  cut = now_edge();
+  wait_failover_report(c, NBK_PORT_WEST, 20000, "failover, saturated");
+  wait_fifo_empty(old_parent, old_port, 20000, "failover, saturated");
+  write_reg(new_parent, NBK_REG_COMMAND_MASK,
+            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << NBK_PORT_EAST));
+  move_chip(c, NBK_PORT_WEST);
+  route_write(c, 32'b1 << NBK_PORT_WEST, NBK_PORT_WEST, "failover, saturated");
+  write_reg(old_parent, NBK_REG_COMMAND_MASK,
+            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  wait_cycles(20000);
+  drain(40000);
+  markers.delete();
+  foreach (members[i]) take_flush_markers(members[i], markers);
+
+  // Lost records are exactly the hits that were on the dead line
+  line_packets(cut, line_cycles[up_line] + 1, started, in_progress);
+  lost = 0;
+  foreach (started[i]) begin
+    automatic int k = model.index_of_id(started[i].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
+    automatic logic [23:0] stamp = started[i].bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
+    automatic bit known;
+    automatic logic [31:0] now_time;
+    automatic int epoch;
+    automatic longint when;
+    if (k < 0 || started[i].kind == NBK_KIND_CTRL || was_seen(k, started[i])) continue;
+    lost++;
+    now_time = model.tile_time(k, now_edge(), known, epoch);
+    when = now_edge() - longint'(24'(now_time[23:0] - stamp));
+    model.allow_loss(k, (model.loss_from[k] >= 0 && model.loss_from[k] < when) ?
+                     model.loss_from[k] : when,
+                     (model.loss_to[k] > when) ? model.loss_to[k] : when);
+  end
+  void'(compare_all("failover, saturated"));
+  read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_after);
+  read_port_counter(old_parent, old_port, NBK_PREG_LOCK_LOSS, far_lock_after);
+  read_port_counter(c, NBK_PORT_NORTH, NBK_PREG_LOCK_LOSS, lock_after);
+  $display("failover, saturated: %0d packets started on the dead line, %0d in progress at the cut, %0d hits lost, ABORT +%0d",
+           started.size(), in_progress, lost, abort_after - abort_before);
+  check(lock_after == lock_before + 1 && far_lock_after == far_lock_before + 1,
+        $sformatf("failover, saturated: LOCK_LOSS moved by %0d and %0d, expected 1 at each end",
+                  lock_after - lock_before, far_lock_after - far_lock_before));
+  check(abort_after - abort_before == in_progress,
+        $sformatf("failover, saturated: old parent ABORT moved by %0d, %0d packets were cut on the line",
+                  abort_after - abort_before, in_progress));
+  check(reports_of(c, NBK_ERR_FAILOVER) == 1,
+        $sformatf("failover, saturated: FAILOVER reports count %0d events, expected 1",
+                  reports_of(c, NBK_ERR_FAILOVER)));
+  allow_reports(c, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_FAILOVER, NBK_ERR_PACKET_ABORT});
+  allow_reports(old_parent, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_PACKET_ABORT});
+  only_allowed_reports("failover, saturated");
+  expect_clean_ports("failover");
+endtask
+
+// -------------------------------------------------------------------
+// TRIG groups with flipped fields and a route change
+// -------------------------------------------------------------------
+
+// Flips one bit inside the field of the next TRIG the controller commits
+task automatic flip_next_trig_field();
+  @(u_ctl.trig_committed);
+  wait_cycles(2 * NBK_CLOCKS_PER_CHAR + 10);
+  line_flip_gap[LINE_CTL_DOWN] = 0;
+  line_flips[LINE_CTL_DOWN] = 1;
+endtask
+
+task automatic test_trig_route();
+  longint base;
+  longint hold_reply_when;
+  longint commit;
+  logic [15:0] age;
+  int field_before;
+  int field_after;
+  int flipped = 0;
+  int latency;
+  int pre;
+  int post;
+  logic [6:0] id = 7'd40;
+  bring_up();
+  configure_all(NBK_REG_LATENCY, 32'd2048);
+  foreach (bfs_order[i]) write_reg(bfs_order[i], NBK_REG_MODE, 32'(NBK_READOUT_COMBINED) | 32'h4);
+  latency = 2048;
+  pre = int'(model.regs[ROOT][NBK_REG_PRE]);
+  post = int'(model.regs[ROOT][NBK_REG_POST]);
+  read_port_counter(ROOT, CTL_PORT, NBK_PREG_FIELD_ERR, field_before);
+  model.start_window();
+  sync_tile();
+
+  // Twelve triggers 900 cycles apart; the 3rd, 7th and 8th lose their field
+  // on the controller's line, and the route changes after the 5th
+  base = now_edge() + 1500;
+  random_hits(24, base - 400, 12 * 900);
+  for (int t = 0; t < 12; t++) begin
+    automatic longint moment = base + t * 900;
+    for (int k = 0; k < CHIPS; k++) disc_pulse(k, 60 % NCH, moment + 10 + k, random_offset());
+    while (now_edge() < moment + 20) @(posedge clk);
+    if (t == 2 || t == 6 || t == 7) begin
+      fork
+        flip_next_trig_field();
+      join_none
+      u_ctl.send_trig(id, moment, commit, age);
+      wait_cycles(6 * NBK_CLOCKS_PER_CHAR);
+      flipped++;
+    end else begin
+      u_ctl.send_trig(id, moment, commit, age);
+      model.note_trig(id, moment, commit, age);
+    end
+    id++;
+    // The route change takes as long as it takes, so later triggers start
+    // after it
+    if (t == 4) begin
+      ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, "trig route", hold_reply_when);
+      base = now_edge() + 200 - (t + 1) * 900;
+    end
+  end
+  check(line_flipped[LINE_CTL_DOWN] == flipped, "trig route: not every flip applied");
+  drain(latency + pre + post + NBK_G_CYCLES + 4000);
+  wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
+  void'(compare_all("trig route"));
+  read_port_counter(ROOT, CTL_PORT, NBK_PREG_FIELD_ERR, field_after);
+  check(field_after - field_before == flipped,
+        $sformatf("trig route: root FIELD_ERR moved by %0d for %0d flipped TRIG fields",
+                  field_after - field_before, flipped));
+  for (int k = 0; k < CHIPS; k++) begin
+    automatic int events = reports_of(k, NBK_ERR_TRIGGER);
+    check(events == model.flagged_summaries[k],
+          $sformatf("trig route: chip %0d reported %0d TRIGGER events, the model flags %0d summaries",
+                    k, events, model.flagged_summaries[k]));
+  end
+  allow_reports_everywhere('{NBK_ERR_TRIGGER});
+  allow_reports(ROOT, '{NBK_ERR_CODE, NBK_ERR_FIELD_CRC});
+  only_allowed_reports("trig route");
+  foreach (bfs_order[i]) begin
+    automatic int k = bfs_order[i];
+    expect_reg(k, NBK_REG_TRIG_ACCEPTED, 32'(model.trig_accepted[k]));
+    expect_reg(k, NBK_REG_TRIG_MISSED, 32'(model.trig_missed[k]));
+    expect_reg(k, NBK_REG_TRIG_LATE, 32'(model.trig_late[k]));
+    expect_reg(k, NBK_REG_TRIG_BUSY, 32'(model.trig_busy[k]));
+  end
+  expect_clean_ports("trig route");
+endtask
+
+// -------------------------------------------------------------------
+// Picker moves between a probe and a sync; relock, probe, sync
+// -------------------------------------------------------------------
+
+task automatic test_repick_relock();
+  int cycles [$];
+  int phase [$];
+  int c = ROUTE_CHIP;
+  int down_line;
+  int up_line;
+  int pair = -1;
+  int lock_before;
+  int lock_after;
+  bit flushed;
+  record_t markers [$];
+  logic [31:0] delay;
+  logic [31:0] drift;
+  bring_up();
+
+  // Re-pick: after the probe every line moves by up to one cycle, phase included
+  foreach (link_a[i]) begin
+    automatic int step = (line_cycles[link_a[i]] > 6) ? -1 : 1;
+    cycles.push_back(line_cycles[link_a[i]] + (($urandom_range(0, 1) == 1) ? step : 0));
+    phase.push_back(random_phase());
+  end
+  step_links_to(cycles, phase);
+  model.start_window();
+  sync_tile();
+  check_alignment("re-pick");
+  no_error_reports("re-pick");
+  mark_compared();
+
+  // Relock: both lines of the chip's upstream link die for a while and come
+  // back two cycles longer. Its only failover port is that one, so it holds
+  // and waits for the relock
+  down_line = line_into(c, up_port[c]);
+  up_line = line_into(parent[c], parent_port[c]);
+  foreach (link_a[i]) if (link_a[i] == down_line || link_b[i] == down_line) pair = i;
+  read_port_counter(c, up_port[c], NBK_PREG_LOCK_LOSS, lock_before);
+  model.start_window();
+  line_cut[down_line] = 1;
+  line_cut[up_line] = 1;
+  wait_cycles(3000);
+  set_line_pair(pair, (line_cycles[down_line] > 6) ? line_cycles[down_line] - 2 :
+                line_cycles[down_line] + 2, random_phase());
+  line_cut[down_line] = 0;
+  line_cut[up_line] = 0;
+  wait_failover_report(c, up_port[c], 20000, "relock");
+  wait_fifo_empty(parent[c], parent_port[c], 20000, "relock");
+  route_write(c, 32'b1 << up_port[c], up_port[c], "relock");
+  wait_cycles(2000);
+  drain();
+  take_flush_markers(c, markers);
+  void'(compare_all("relock"));
+  allow_reports(c, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_FAILOVER, NBK_ERR_PACKET_ABORT});
+  allow_reports(parent[c], '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_PACKET_ABORT});
+  only_allowed_reports("relock");
+  read_port_counter(c, up_port[c], NBK_PREG_LOCK_LOSS, lock_after);
+  check(lock_after == lock_before + 1,
+        $sformatf("relock: LOCK_LOSS moved by %0d, expected 1", lock_after - lock_before));
+  mark_compared();
+
+  // One probe of the relocked link from the chip, then a sync
+  write_reg(c, NBK_REG_ACTION, 32'b1 << up_port[c]);
+  wait_cycles(PROBE_SETTLE_CYCLES);
+  model.start_window();
+  sync_tile();
+  check_alignment("relock");
+  no_error_reports("relock, after the sync");
+endtask
+
+// -------------------------------------------------------------------
+// Long route and a looping command
+// -------------------------------------------------------------------
+
+// Where the flood of a command for no chip is dropped by the hop limit:
+// kills[k][p] counts the copies chip k drops that arrived on port p
+function automatic void predict_hop_kills(ref int kills [CHIPS][4]);
+  int queue_chip [$];
+  int queue_port [$];
+  int queue_hop [$];
+  foreach (kills[k, p]) kills[k][p] = 0;
+  queue_chip.push_back(ROOT);
+  queue_port.push_back(CTL_PORT);
+  queue_hop.push_back(0);
+  for (int steps = 0; queue_chip.size() > 0 && steps < 10000; steps++) begin
+    automatic int k = queue_chip.pop_front();
+    automatic int p = queue_port.pop_front();
+    automatic int hop = queue_hop.pop_front();
+    automatic logic [3:0] mask = model.regs[k][NBK_REG_COMMAND_MASK][3:0];
+    automatic bit any = 0;
+    if (!model.regs[k][NBK_REG_CMD_ENABLE][p]) continue;
+    for (int q = 0; q < 4; q++) if (mask[q] && q != p) any = 1;
+    if (!any) continue;
+    if (hop + 1 > int'(model.regs[k][NBK_REG_HOP_LIMIT][4:0])) begin
+      kills[k][p]++;
+      continue;
+    end
+    for (int q = 0; q < 4; q++) begin
+      automatic int j = neighbour(k, q);
+      if (!mask[q] || q == p || j < 0) continue;
+      queue_chip.push_back(j);
+      queue_port.push_back((q + 2) % 4);
+      queue_hop.push_back(hop + 1);
+    end
+  end
+endfunction
+
+task automatic run_loop(string what);
+  int kills [CHIPS][4];
+  logic [31:0] saved_mask [CHIPS];
+  logic [31:0] saved_enable [CHIPS];
+  command_t reads [$];
+  int expected_total = 0;
+  for (int k = 0; k < CHIPS; k++) begin
+    saved_mask[k] = model.regs[k][NBK_REG_COMMAND_MASK];
+    saved_enable[k] = model.regs[k][NBK_REG_CMD_ENABLE];
+  end
+
+  // Close a loop of command masks around the first square of the tile
+  for (int i = 0; i < 4; i++) begin
+    automatic int a = ROUTE_LOOP[i];
+    automatic int b = ROUTE_LOOP[(i + 1) % 4];
+    for (int p = 0; p < 4; p++)
+      if (neighbour(a, p) == b) begin
+        if (!model.regs[a][NBK_REG_COMMAND_MASK][p])
+          write_reg(a, NBK_REG_COMMAND_MASK, model.regs[a][NBK_REG_COMMAND_MASK] | (32'b1 << p));
+        if (!model.regs[b][NBK_REG_CMD_ENABLE][(p + 2) % 4])
+          write_reg(b, NBK_REG_CMD_ENABLE,
+                    model.regs[b][NBK_REG_CMD_ENABLE] | (32'b1 << ((p + 2) % 4)));
+      end
+  end
+  predict_hop_kills(kills);
+  foreach (kills[k, p]) expected_total += kills[k][p];
+  check(expected_total > 0, $sformatf("%s: bench loop predicts no hop kill", what));
+
+  // A write for an ID no chip has goes round until the hop limit drops it
+  model.start_window();
+  u_ctl.send_packet(NBK_KIND_CTRL, make_command(7'd120, 1, NBK_REG_SCRATCH, 32'h1234_5678));
+  wait_cycles(32 * 900);
+  wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
+  for (int k = 0; k < CHIPS; k++) begin
+    if (saved_enable[k] != model.regs[k][NBK_REG_CMD_ENABLE])
+      write_reg(k, NBK_REG_CMD_ENABLE, saved_enable[k]);
+    if (saved_mask[k] != model.regs[k][NBK_REG_COMMAND_MASK])
+      write_reg(k, NBK_REG_COMMAND_MASK, saved_mask[k]);
+  end
+  for (int k = 0; k < CHIPS; k++)
+    for (int p = 0; p < 4; p++)
+      if (connected_ports(k)[p]) reads.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_HOP_KILL), 0));
+  run_commands(reads);
+  foreach (reads[i]) begin
+    automatic int k = reads[i].k;
+    automatic int p = (int'(reads[i].addr) - NBK_REG_PORT_BASE) / NBK_PORT_REG_STRIDE;
+    if (!reads[i].ok) continue;
+    check(int'(reads[i].value) == kills[k][p],
+          $sformatf("%s: chip %0d HOP_KILL of port %0d reads %0d, expected %0d", what, k, p,
+                    reads[i].value, kills[k][p]));
+  end
+  for (int k = 0; k < CHIPS; k++) begin
+    automatic int expected = 0;
+    for (int p = 0; p < 4; p++) expected += kills[k][p];
+    check(reports_of(k, NBK_ERR_HOP_KILL) == expected,
+          $sformatf("%s: chip %0d HOP_KILL reports count %0d events, expected %0d", what, k,
+                    reports_of(k, NBK_ERR_HOP_KILL), expected));
+  end
+  allow_reports_everywhere('{NBK_ERR_HOP_KILL});
+  only_allowed_reports(what);
+  expect_reg(ROUTE_LOOP[0], NBK_REG_SCRATCH, 32'h0);
+endtask
+
+task automatic test_hop_loop();
+  bring_up();
+  run_loop("hop loop");
+endtask
+
+task automatic test_long_route();
+  int checked;
+  build_snake();
+  list_links();
+  reset_and_bootstrap();
+  probe_all();
+  $display("long route: deepest chip at %0d hops: %s", depth_max(),
+           path_of(bfs_order[bfs_order.size() - 1]));
+  check(depth_max() == CHIPS - 1, $sformatf("long route: deepest chip at %0d hops", depth_max()));
+  model.start_window();
+  sync_tile();
+  check_time_registers("long route");
+  random_hits(6, now_edge() + 200, 6000);
+  wait_cycles(6500);
+  drain();
+  checked = compare_all("long route");
+  check(checked >= CHIPS * 6, $sformatf("long route: only %0d records checked", checked));
+  no_error_reports("long route");
+  mark_compared();
+  run_loop("long route loop");
+endtask

@@ -95,46 +95,92 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 11 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | not measured over 50 draws; 0 ticks on every chip over the 3 draws of `tile_align_4x4` | `make test TILE_TARGETS=1 T=tile_align_4x4_target` |
-| time-stamp alignment, 2 x 10 tile | 0 ticks over 50 draws | not measured | `make test TILE_TARGETS=1 T=tile_align_2x10_target` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (8 channels a chip) | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws, deepest chip at 10 hops (8 channels a chip) | `make align-target` |
+| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity | 99.25% over 36,000 line bits (397 packets for 400), of which hits 9.25% | `make throughput-target` |
+| 1,800-hit burst into one chip in triggered mode | nothing lost, summary counts exact | 1,800 of 1,800 hits tagged once, summary count 1,800, no drop | `make burst-target` |
 
 ## Known issues
 
 Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
-- The time-stamp alignment target (0 ticks over 50 draws on a 4 x 4 and a
-  2 x 10 tile) has not been measured: a draw of a 4 x 4 tile takes about
-  2.5 minutes of simulation, so 50 draws take about two hours a tile. Those
-  runs are `make test TILE_TARGETS=1 T="tile_align_4x4_target
-  tile_align_2x10_target"`. `make test` runs three draws on the 4 x 4
+- The alignment figures of the 4 x 4 and 2 x 10 tiles come from chips built
+  with 8 channels (`NUM_CHANNELS`), because alignment does not depend on the
+  channel count and a 64-channel chip simulated about 2.5 times slower. The
+  2 x 2 tile keeps 64 channels. `make test` runs three draws on the 4 x 4
   tile (`tile_align_4x4`) and five on the 2 x 2 tile (`tile_align`). The
-  2 x 10 tile has not been run to completion: its bootstrap alone took over
-  ten minutes, and `tile_align_2x10` (three draws) is registered only with
+  2 x 10 tile is built only by `make align-target` and with
   `TILE_TARGETS=1`.
-- The root-port throughput target (97% of line capacity with 16 chips
-  saturating) and the 1,800-hit burst target have no test yet.
-- `tile_link_reset` and `tile_bitflips` are registered as known failures.
-  Each passed in one build and failed in another with the same seed, so the
-  outcome depends on the random initial state, which is not yet analysed.
-  In the failing runs, `tile_link_reset` found that after a soft link reset
-  of both ends the far receiver counted a picker move (`DRIFT` 1, `DELAY`
-  with asym), and `tile_bitflips` found a receiver that lost lock under the
-  test's flips where the test expects none. Stamps after the next sync were
-  still exact.
+- The tile bench bootstraps without waiting for replies: the next chip's
+  port is opened and its `CHIP_ID` written to ID 126 while the previous
+  chip's `CHIP_ID` write may still be on its way in another branch. Only one
+  chip with ID 126 is then reachable by any one command, because commands
+  along one path stay in order, but for a moment two such chips are
+  reachable, which the specification's bootstrap rule forbids when read
+  literally.
+- The tile benches compile the chip flat, with every unit's bound checker.
+  The testbench module's own C++, about 20 MB because Verilator inlines the
+  test tasks at every call, is compiled at -O0 (`dv/tile/tile_build.mk`),
+  which took its compile from over twenty minutes to under one. A 2 x 2
+  bench then builds in about 5 minutes on a lightly loaded 8-core machine.
+- With every chip of the 4 x 4 tile overflowing its hit buffer, the root
+  port is full but carries mostly error reports (`make throughput-target`).
+  Each chip sends a BUFFER_DROP report every 4,096 cycles ahead of its data,
+  while its share of the root link is one packet per 5,760 cycles, so hits
+  took 9.25% of the line in the measured window. The specification allows
+  this, and the 97% figure counts every packet. From 12 overflowing chips on,
+  the reports alone exceed the root link. The figure was measured on the RTL
+  from before the merge was rebuilt as a tree of two-input minimums, and the
+  run has not been repeated since.
+- The throughput test checks every hit that reaches the controller against
+  the model, in order and once, but only 24 to 54 hits a chip arrive and no
+  drop run does. A run waits behind the 2,044 records ahead of it in its
+  buffer, about 11.8 million cycles at a chip's share of the root link. The
+  test therefore ends by switching every chip to triggered readout, which
+  discards what the buffers hold. Overflow is checked through `BUF_DROPS`,
+  which must equal the sum of the chip's BUFFER_DROP reports, and through a
+  bound on the hits taken and not sent. The test's check of drop runs in the
+  stream has never seen a run. The buffer runs saturate (RUN_SATURATED
+  reports from every chip), which the test accepts without predicting how
+  many.
+- The burst target has been run with one seed, on the deepest chip of the
+  2 x 2 tile, and only with the shape given under Burst capacity in the
+  interface specification. The reference model decides a channel FIFO's
+  state only when every head leaves within a band after it is releasable, so
+  the burst test narrows that band to the 4 cycles the loss-free rate implies
+  at its spacing.
+- `tile_bitflips` is registered as a known failure. It passes on random
+  initial states 1, 2, 3 and 5 and fails on 4 and 7, where the chip's
+  `CODE_ERR` + `DISP_ERR` grow by 12 and the test's line monitor counts 14,
+  without any loss of lock. The monitor sets the running disparity after a
+  code error from the balance of the whole code-group, where IEEE 802.3
+  clause 36 takes it sub-block by sub-block as the receiver does, so the two
+  disagree on the disparity error that follows. After a realignment the
+  monitor also drops the character in progress at the old alignment, which
+  the specification (Lock) says is still decoded. The monitor is the part to
+  fix.
+- `tile_link_reset` passes on random initial states 1 to 5. A soft link
+  reset restarts the transmitter's bit grid at its release, so the grid can
+  move by the reset's start modulo 4 cycles, and a far receiver that stays
+  locked follows it with counted picker moves. This was reproduced in the
+  link testbench, not on the tile, and a transmitter that keeps its grid on
+  the residence counter avoids it there. That change is not in the RTL.
 - A packet that a chip starts toward its parent after the parent's receiver
   has already lost lock is lost without a count on either chip, because
   neither can tell it from a delivered one. A packet cut on the line is
   counted in the parent's `ABORT`.
-- The transmitter now chooses a packet's start-of-packet from the router's
-  offer in the same cycle, a combinational path from the router's queues
-  through the 8b10b encoder that has not been timed.
-- `link_reset` fails since that transmitter change (it passes with the
-  previous transmitter). After a soft link reset of port A, the link
-  testbench's line model expects the far receiver to lose lock at cycle 2528
-  and the receiver loses it at 2559, one character later. The model and the
-  receiver disagree on the code errors counted in the characters cut by the
-  reset. This has not been analysed further.
+- The transmitter chooses a packet's start-of-packet from the router's offer
+  in the same cycle, a path from the router's queues through the 8b10b
+  encoder. `make synth` times it before layout only (+8.96 ns in the link
+  transmitter at the slow corner).
+- `link_errors` fails with seeds 2, 3 and 5 (its registered seed 15
+  passes). The link testbench's character generator stops with "cannot be
+  sent here (flip class 1)", so these runs end in the testbench, not in the
+  receiver.
+- The link unit testbench's transmitter model expects a soft link reset to
+  restart the bit grid at its release, and `link_reset` places the reset so
+  that the grid keeps its phase. No link test covers a reset that moves it.
 - After a relock or a soft link reset, one probe from the stale end
   (`DELAY.stale`) restores exact alignment only if the two directions of the
   link have equal delay at that probe, and a picker move between the PROBE's
@@ -143,28 +189,46 @@ test or a weakness, with its reason.
   controller model still computes delays with the reset-only rule and does
   not read the stale flag in the turnaround, and no tile test covers the
   stale rule yet.
-- The tile benches run with assertions on but without the units' bound
-  checkers. Bound into the chip, which the tile benches compile as a
-  hierarchical block, several checkers fired at the first clock edge, before
-  the reset synchronizer had asserted, so every checker needs a guard for the
-  cycles before the first reset (most have one now). The unit benches run
-  with their checkers.
-- The tile reference model has no cross, periodic or injection sources and
-  no drop runs, and it counts a summary's hits as sample packets (the tile
-  tests use single-sample hits, where both readings agree).
-- Tile tests not yet written: 2^24 marker and full-buffer cases, conversions
-  ending at the deadline.
-- The route tests (`tile_route_change`, `tile_failover`, `tile_trig_route`,
-  `tile_repick_relock`, `tile_hop_loop`, and with `TILE_TARGETS=1` the
-  4 x 4 and 2 x 10 runs of `make route-target`) have not yet been run to a
-  result, so none of them is known to pass. Verilator accepts them in the
-  2 x 2 bench. Their failover loss check lets a packet be lost only when an
-  independent receiver on the chip's own transmitter saw it still on the
-  dead line at the cut or starting after it, and it expects the old
-  parent's `ABORT` to count exactly the packets in progress at its receiver
-  at the cut. A packet that the chip starts on the dead line before either
-  receiver has lost lock is not covered by the specification's count rule,
-  and the test allows it to be lost without a count.
+- The tile reference model covers periodic forced triggers only for a
+  power-of-two `PERIOD`. The specification does not give the `adc_start`
+  cycle of a periodic sequence, and the model expects it in the cycle after
+  the firing. It lets a channel FIFO head leave up to 100 cycles after it is
+  releasable and reports a drop decision inside that band as undecidable, so
+  the drop-run tests keep their hits clear of it. A cross trigger from an
+  edge that its own channel ignored is also reported as undecidable, because
+  the specification does not say whether such an edge fans out. Buffer runs,
+  stale epochs and 2^24 time markers are not modelled.
+- The counter checks of `tile_modes_counters` are exact for `PKT_IN` and
+  `PKT_OUT` only on a quiet tile with one command at a time, check
+  `KCHAR_OUT` only against a bound of one flow-control character per 128
+  characters, and see every error counter and `XOFF_TIME` only at zero,
+  since nothing is injected there. Error counters under injected flips are
+  checked by `tile_bitflips` only.
+- `tile_modes_port_test` runs PRBS on both ends of every link of the tree
+  and loopback on the controller's link, each ending by itself, but it
+  checks the flips only for having been counted as PRBS or code errors at
+  all, not for the exact number of PRBS errors. PRBS on the links outside
+  the tree and loopback between chips are not tested.
+- Tile tests not yet written for the modes and counters: a counter wrap
+  inside a trigger window and a 2^24 marker next to hits of equal stamp
+  (both need more than 2^24 simulated cycles), a full hit buffer with
+  triggers in flight, and the soft link reset of a single port followed by
+  an access in the first cycle after it.
+- The route tests run in `make test` on the 2 x 2 tile (`tile_route_change`,
+  `tile_failover`, `tile_trig_route`, `tile_repick_relock`); their 4 x 4 and
+  2 x 10 versions (`make route-target`) have not been run to a result. Their
+  failover loss check lets a packet be lost only when an independent
+  receiver on the chip's own transmitter saw it still on the dead line at the
+  cut or starting after it, and it expects the old parent's `ABORT` to count
+  exactly the packets in progress at its receiver at the cut. A packet that
+  the chip starts on the dead line before either receiver has lost lock is
+  not covered by the specification's count rule, and the test allows it to be
+  lost without a count.
+- `tile_hop_loop` fails (known failure) because of the test, not the chip:
+  the loop of command masks it closes makes its own later writes reach a chip
+  on two paths, so a write is executed twice and its second reply is reported
+  as unexpected. The hop-count kill itself is tested at the router
+  (`router_hop_kill`).
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has at least
   one port to be forwarded on. The specification does not say whether a
   command over the hop limit with no forwarding port is counted.
@@ -176,9 +240,6 @@ test or a weakness, with its reason.
   replaces it, so the earlier injection writes no entry in that channel. This
   takes two crossings of `INJ_TIME` within the wait, which only a sync that
   jumps back over `INJ_TIME` can cause.
-- The channel array's bound checker (cross trigger and held injection) is
-  compiled by no testbench, because the tile benches run without the unit
-  checkers, so it has only been linted.
 - A late, busy or missed summary still waiting when its trigger ID comes
   round again, 128 IDs later, is replaced by the newer one, as the
   specification states. The matcher testbench written from the specification
@@ -229,5 +290,3 @@ test or a weakness, with its reason.
   to depth 14 (18-bit time, one epoch). k-induction and PDR did not close.
   At depth 11 the router check never fills a data FIFO, so a planted late
   XOFF is not caught by it (the SVA version in simulation does catch it).
-- Verible cannot parse the `` `pragma diagnostic `` lines used for slang
-  waivers, so files that carry them are not checked by the formatter.
