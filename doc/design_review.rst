@@ -28,7 +28,7 @@ README lists it.
        effect, a repeated ID is ignored and skipped IDs produce missed
        summaries. SYNC carries a 7-bit sequence number the same way, and
        both are taken from any failover-mask port, first copy winning.
-     - ``timing_design_smoke`` (duplicate and skipped IDs), ``matcher_random`` (missed summaries). The tile test with flipped TRIG fields and a route change is not yet written.
+     - ``timing_design_smoke`` (duplicate and skipped IDs), ``matcher_random`` (missed summaries). ``tile_trig_route`` (three flipped TRIG fields and a route change on the 2 x 2 tile).
    * - 2
      - A sync held back until the previous epoch drains leaves one chip in
        the old time base for thousands of ticks while its neighbours have
@@ -47,7 +47,7 @@ README lists it.
      - Runs are ordered by their first stamp and decided when their last
        stamp is decidable. A trigger retires only when the decided time,
        which includes the oldest undecided record, passes T + POST.
-     - ``matcher_dropruns``, ``review_drop_run_room``. The tile case with four-sample hits is not yet written.
+     - ``matcher_dropruns``, ``review_drop_run_room``. ``tile_modes_drops`` (four-sample hits and channel drop runs on the 2 x 2 tile).
    * - 4
      - A drift counter cleared when a probe completes loses a picker move
        made between the reply's arrival and its field check, so every later
@@ -73,7 +73,7 @@ README lists it.
      - high
      - Markers are inputs of the merge's top level with their own stamps,
        gated by the horizon, and win ties against records of their stamp.
-     - ``merge_markers``. The chip-level cross-trigger burst is not yet written.
+     - ``merge_markers``. ``tile_modes_stream``, ``tile_modes_cross_only`` (cross-trigger bursts through the chip's ports).
    * - 7
      - Retirement tied to reading records never happens on a quiet chip, so
        triggers fill the table. Tied to time alone, a stalled matcher retires
@@ -112,7 +112,7 @@ README lists it.
      - high
      - An entry holds one hit with up to four codes, and the merge emits
        one record per sample.
-     - ``merge_backlog`` (one record per cycle). The 1,800-hit burst is not yet run.
+     - ``merge_backlog`` (one record per cycle). ``tile_burst_target`` (``make burst-target``, the burst shape of the interface specification).
    * - 12
      - A full hit buffer folds time and sync markers into its drop run, so
        markers are lost.
@@ -184,7 +184,7 @@ README lists it.
        the cycle it chooses its start-of-packet, so a packet is bound to a
        port only when it starts on the line. A waiting packet goes to the new
        port ahead of every later packet of its source.
-     - ``router_design_failover_link`` (the router with the real transmitters, a packet waiting for XON and one behind K-groups at the failover), ``router_model_cex_6``. Tile test not yet written.
+     - ``router_design_failover_link`` (the router with the real transmitters, a packet waiting for XON and one behind K-groups at the failover), ``router_model_cex_6``, ``tile_failover`` (a cut upstream link in mid-traffic and with the subtree saturating).
    * - 21
      - A second failover before the first flush marker had been sent
        replaced that marker, so the old parent got no marker, and a
@@ -194,7 +194,7 @@ README lists it.
      - Every port has its own flush marker slot, filled by the failover that
        leaves it, and a port left twice keeps the newer marker. One
        ``FAILOVER`` report moves to the newest port and counts the failovers.
-     - ``router_design_failover_link`` (four failovers in one hold, and markers dropped at the release). Tile test not yet written.
+     - ``router_design_failover_link`` (four failovers in one hold, and markers dropped at the release). On the tile, ``tile_failover`` and ``tile_link_reset`` see one failover each; back-to-back failovers are not yet run on the tile.
    * - 22
      - Late, busy and missed summaries waited in a 16-entry queue while the
        output was held, so those beyond 16 were lost, and one TRIG that
@@ -227,7 +227,7 @@ README lists it.
        end takes the far end's drift count as its own, and a port with a
        good delay ignores a stale far end's reply, so one probe from each
        stale end restores alignment when both directions have equal delay.
-     - ``timing_design_stale`` (unit level, relock and soft link reset of the own end and a stale far end's reply to a good port). The case of both ends stale is not exercised. Tile test not yet written.
+     - ``timing_design_stale`` (unit level, relock and soft link reset of the own end and a stale far end's reply to a good port). ``tile_repick_relock`` (a relock, one probe and a sync, 0 ticks on every chip) and ``tile_link_reset`` (a soft link reset of both ends, probes from both ends) on the 2 x 2 tile.
    * - 25
      - The router tests of the route model's counterexamples 3 and 6 expected
        rules that the specification did not state. Test 3 counted a data
