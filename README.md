@@ -97,8 +97,11 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (8 channels a chip) | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws, deepest chip at 10 hops (8 channels a chip) | `make align-target` |
-| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity | 99.25% over 36,000 line bits (397 packets for 400), of which hits 9.25% | `make throughput-target` |
+| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity | 99.25% over 36,000 line bits (397 packets for 400), of which hits 9.50% | `make throughput-target` |
 | 1,800-hit burst into one chip in triggered mode | nothing lost, summary counts exact | 1,800 of 1,800 hits tagged once, summary count 1,800, no drop | `make burst-target` |
+| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source | passes, counters unmoved | `tile_route_change_4x4` (`make route-target`) |
+| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes | `tile_failover_4x4` (`make route-target`) |
+| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile | 0 ticks on every chip | 0 ticks | `tile_repick_relock_4x4` (`make route-target`) |
 
 ## Known issues
 
@@ -119,6 +122,12 @@ test or a weakness, with its reason.
   along one path stay in order, but for a moment two such chips are
   reachable, which the specification's bootstrap rule forbids when read
   literally.
+- CI is not back to about ten minutes. A clean `.ci/run` took 30 minutes
+  on the 8-core development machine, which was also building and running the
+  4 x 4 and 2 x 10 target benches at the time, so the figure is an upper
+  bound but the aim is not shown. The tile benches (2 x 2 at 64 channels and
+  4 x 4 at 8 channels) take about 5.5 minutes each to build, and the longest
+  tile tests several minutes each under that load.
 - The tile benches compile the chip flat, with every unit's bound checker.
   The testbench module's own C++, about 20 MB because Verilator inlines the
   test tasks at every call, is compiled at -O0 (`dv/tile/tile_build.mk`),
@@ -128,7 +137,7 @@ test or a weakness, with its reason.
   port is full but carries mostly error reports (`make throughput-target`).
   Each chip sends a BUFFER_DROP report every 4,096 cycles ahead of its data,
   while its share of the root link is one packet per 5,760 cycles, so hits
-  took 9.25% of the line in the measured window. The specification allows
+  took 9.50% of the line in the measured window. The specification allows
   this, and the 97% figure counts every packet. From 12 overflowing chips on,
   the reports alone exceed the root link. The figure was measured on the RTL
   from before the merge was rebuilt as a tree of two-input minimums, and the
