@@ -221,8 +221,11 @@ test or a weakness, with its reason.
 - Tile tests not yet written for the modes and counters: a counter wrap
   inside a trigger window and a 2^24 marker next to hits of equal stamp
   (both need more than 2^24 simulated cycles), a full hit buffer with
-  triggers in flight, and the soft link reset of a single port followed by
-  an access in the first cycle after it.
+  triggers in flight, and the soft link reset of a single port and the
+  chip reset of one chip in mid-traffic, each followed by an access in the
+  first cycle after it ends. `tile_chip_reset` resets one chip in
+  mid-traffic and sends it a command in the first cycle after the release,
+  but that command reaches the chip only after the line delays.
 - The route tests run in `make test` on the 2 x 2 tile (`tile_route_change`,
   `tile_failover`, `tile_trig_route`, `tile_repick_relock`); their 4 x 4 and
   2 x 10 versions (`make route-target`) have not been run to a result. Their
