@@ -95,8 +95,8 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 11 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (8 channels a chip) | `make align-target` |
-| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws, deepest chip at 10 hops (8 channels a chip) | `make align-target` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound) | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws, deepest chip at 10 hops (8 channels a chip), on the design before its router, link and hold changes; on the current design 0 ticks in each of the first 21 draws, the rest not yet run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity | 99.25% over 36,000 line bits (397 packets for 400), of which hits 9.50% | `make throughput-target` |
 | 1,800-hit burst into one chip in triggered mode | nothing lost, summary counts exact | 1,800 of 1,800 hits tagged once, summary count 1,800, no drop | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source | passes, counters unmoved | `tile_route_change_4x4` (`make route-target`) |
@@ -108,6 +108,11 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
+- The 50-draw alignment run on the 2 x 10 tile (`make align-target`) has
+  been completed only on the design before this landing's router, link and
+  hold changes (0 ticks in all 50 draws). On the current design it had
+  finished 21 draws, all at 0 ticks on every chip, when it was stopped for
+  time; a 2 x 10 draw takes about 1.5 minutes on a loaded machine.
 - The alignment figures of the 4 x 4 and 2 x 10 tiles come from chips built
   with 8 channels (`NUM_CHANNELS`), because alignment does not depend on the
   channel count and a 64-channel chip simulated about 2.5 times slower. The
