@@ -232,8 +232,11 @@ test or a weakness, with its reason.
   mid-traffic and sends it a command in the first cycle after the release,
   but that command reaches the chip only after the line delays.
 - The route tests run in `make test` on the 2 x 2 tile (`tile_route_change`,
-  `tile_failover`, `tile_trig_route`, `tile_repick_relock`); their 4 x 4 and
-  2 x 10 versions (`make route-target`) have not been run to a result. Their
+  `tile_failover`, `tile_trig_route`, `tile_repick_relock`). Their 4 x 4
+  versions in `make route-target` pass, run from that bench.
+  `tile_long_route`, the 19-hop route on the 2 x 10 tile with the hop limit
+  raised, had not finished after 40 minutes on a loaded machine when this
+  was written, so a route longer than 15 hops has no result yet. The
   failover loss check lets a packet be lost only when an independent
   receiver on the chip's own transmitter saw it still on the dead line at the
   cut or starting after it, and it expects the old parent's `ABORT` to count
