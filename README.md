@@ -275,6 +275,11 @@ test or a weakness, with its reason.
 - Timing at 64 MHz is met before layout only, so it is not signed off.
   `make synth` times the 64-channel netlist on an ideal clock with the
   library's wire-load estimates, after `repair_design` has buffered it.
+  The figures below come from a run that already had the new channel
+  controller, merge tree, matcher flags and transmitter, but not the later
+  changes to the configuration unit (held commands), the timing unit (stale
+  delay), the link receiver (word aligner, picker restart) and the route
+  control (stranded failover); those have not been synthesized yet.
   Setup has +5.41 ns at the slow corner and +9.48 ns at the fast corner (the
   configuration unit, which missed by 15.2 ns in an earlier 8-channel run,
   now has +8.87 ns). Hold fails only into the SRAM macros' data and address
