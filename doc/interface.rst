@@ -924,8 +924,16 @@ without missed reports). At the arrival edge *a* of the K-character, the
 *age* is ``correction + effective delay of that port at a``. The tile time is loaded 3 cycles after the field check completes, at an
 edge *e* with ``t(e) = age + (e - a)`` and ``e - a`` read from the residence
 counter. The ages are clamped to ``0 .. FFFF`` before the load.
-Every chip therefore holds the same tile time in the same cycle, which is
-the controller's count of cycles since the commit edge of its SYNC.
+The load adds ``SYNC_BASE`` to this value (32 bits, wrapping), so
+``t(e) = SYNC_BASE + age + (e - a)``. Every chip therefore holds the same
+tile time in the same cycle, which is ``SYNC_BASE`` plus the controller's
+count of cycles since the commit edge of its SYNC. The controller sets
+``SYNC_BASE`` to the same value on every chip, with a broadcast write whose
+replies it has all received before it sends the SYNC, and so can start the
+tile time of a run at any value (for example, on the time of a detector-wide
+clock, or just before a counter wrap in a test). A ``SYNC_BASE`` write takes
+effect at the next sync load and does not move the tile time by itself. The
+correction forwarded with the SYNC does not include ``SYNC_BASE``.
 
 The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
 correction ``age + (commit edge - a)`` computed by the transmitter. The jump
@@ -1399,6 +1407,11 @@ the increment is not lost.
      - RO
      - 0
      - held commands refused (see `Hold and ordered route change`_)
+   * - 39
+     - SYNC_BASE
+     - RW
+     - 0
+     - added to the tile time loaded by every sync (see `Sync`_)
 
 Per-port registers sit at ``40 + 16p + i``:
 

@@ -53,6 +53,7 @@
 #define NBK_REG_STALE 0x36u
 #define NBK_REG_LAST_DELTA 0x37u
 #define NBK_REG_HOLD_REFUSED 0x38u
+#define NBK_REG_SYNC_BASE 0x39u
 
 /* Trim registers, 8 channels of 4 bits each */
 #define NBK_REG_TRIM(channel) (NBK_REG_TRIM_BASE + ((channel) >> 3))

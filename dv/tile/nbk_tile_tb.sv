@@ -749,6 +749,14 @@ module nbk_tile_tb #(
   `include "nbk_tile_targets.svh"
   `include "nbk_tile_modes.svh"
   `include "nbk_tile_route.svh"
+  `include "nbk_tile_time.svh"
+  `include "nbk_tile_buffer.svh"
+  `include "nbk_tile_ports.svh"
+  `include "nbk_tile_resets.svh"
+
+  function automatic bit has_prefix(string name, string prefix);
+    return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
 
   // -------------------------------------------------------------------
   // Test selection and end of run
@@ -796,7 +804,12 @@ module nbk_tile_tb #(
       "tile_repick_relock": test_repick_relock();
       "tile_hop_loop": test_hop_loop();
       "tile_long_route": test_long_route();
-      default: fail($sformatf("unknown test %s", test_name));
+      default:
+        if (has_prefix(test_name, "tile_time_")) run_time_test(test_name);
+        else if (has_prefix(test_name, "tile_buffer_")) run_buffer_test(test_name);
+        else if (has_prefix(test_name, "tile_ports_")) run_ports_test(test_name);
+        else if (has_prefix(test_name, "tile_resets_")) run_resets_test(test_name);
+        else fail($sformatf("unknown test %s", test_name));
     endcase
     $display("checks %0d errors %0d", check_count, error_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");

@@ -5,6 +5,10 @@
 +incdir+dv/tile
 +incdir+dv/tile_targets
 +incdir+dv/tile_route
++incdir+dv/tile_time
++incdir+dv/tile_buffer
++incdir+dv/tile_ports
++incdir+dv/tile_resets
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv

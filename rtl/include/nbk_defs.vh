@@ -321,6 +321,7 @@ localparam [7:0] NBK_REG_SYNC_COUNT = 8'h35;
 localparam [7:0] NBK_REG_STALE = 8'h36;
 localparam [7:0] NBK_REG_LAST_DELTA = 8'h37;
 localparam [7:0] NBK_REG_HOLD_REFUSED = 8'h38;
+localparam [7:0] NBK_REG_SYNC_BASE = 8'h39;
 localparam [7:0] NBK_REG_PORT_BASE = 8'h40;  // 16 registers a port
 localparam integer NBK_PORT_REG_STRIDE = 16;
 localparam [3:0] NBK_PREG_CODE_ERR = 4'h0;

@@ -1,0 +1,1 @@
+# Port test modes and error counters under injected bit flips, on the 2 x 2 tile
