@@ -207,7 +207,9 @@ K-character followed by the 64 packet bits as eight data characters, most
 significant byte first. A packet occupies 9 characters, 360 cycles.
 
 The transmitter's serializer changes ``link_tx`` only at edges that are a
-multiple of 4 cycles apart. The *commit edge* of a character is the rising
+multiple of 4 cycles apart. This bit grid is set by the chip reset, on the
+residence counter (bits start where it is a multiple of 4), and nothing else
+moves it. A soft link reset and a mode change keep it. The *commit edge* of a character is the rising
 edge at which ``link_tx`` changes to the character's first bit. The *arrival
 edge* of a character at a receiver is the first rising edge at which
 ``link_rx`` carries that first bit. The *link delay* is arrival edge minus
@@ -1507,7 +1509,7 @@ counter, partly received packet or group), transmitter (pending groups,
 current packet, which is cut), data FIFO and command queue. During it the
 port drives ``link_tx`` low, its receiver takes nothing, the router treats
 the port as unlocked and sends it nothing, and K-group requests to the port
-are dropped. The port comes out of it sending idle, and a character that arrives in the
+are dropped. The port comes out of it sending idle on its old bit grid, and a character that arrives in the
 first cycle after it is sampled normally. The receiver's synchronizer runs
 through the reset, so a character whose first bit arrived in the last 12
 cycles of the reset may also be decoded. The port's counters
