@@ -1,6 +1,6 @@
 # Nobeoka-ROC build and test entry points
 #
-#   make lint test elab mutants   what CI runs
+#   make lint test elab mutants formal   what CI runs
 #   make test T="name ..."        run only the named tests
 #   make coverage                 line and branch coverage of rtl/
 #   make model                    Murphi models in model/*.m
