@@ -149,6 +149,17 @@ the residence time into a forwarded field at the commit edge, so a SYNC's
 correction grows by exactly the link delay and residence time at every hop.
 The result is that every chip loads the same tile time in the same cycle.
 
+The load adds ``SYNC_BASE`` to that value. We keep a copy of the register in
+the timing unit and add it in the same step as the age and the residence time
+since arrival, which had room for a 32-bit sum. The forwarded correction is
+taken before the base is added. Because the loaded value is now a full 32-bit
+sum, the trigger time is subtracted from the load value and from the count
+separately and chosen afterwards, so the load select no longer sits in front
+of a 32-bit subtraction. The count side subtracts the offset less one from
+the current count rather than the offset from the next count, because
+synthesis merges two subtractions with a shared operand back into one behind
+the select.
+
 Probes measure link delays. The prober halves the round trip less the far
 end's turnaround and less both ends' drift counters, and adds its own drift
 back whenever the delay is used. The picker can therefore move on either end

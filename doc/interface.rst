@@ -933,9 +933,11 @@ count of cycles since the commit edge of its SYNC. The controller sets
 ``SYNC_BASE`` to the same value on every chip, with a broadcast write whose
 replies it has all received before it sends the SYNC, and so can start the
 tile time of a run at any value (for example, on the time of a detector-wide
-clock, or just before a counter wrap in a test). A ``SYNC_BASE`` write takes
-effect at the next sync load and does not move the tile time by itself. The
-correction forwarded with the SYNC does not include ``SYNC_BASE``.
+clock, or just before a counter wrap in a test). A ``SYNC_BASE`` write does
+not move the tile time by itself. The load at edge *e* uses the value the
+register holds in cycle *e* - 3, so a write executed in cycle *n* takes effect
+at the first sync load from edge *n* + 4 on. The correction forwarded with the
+SYNC does not include ``SYNC_BASE``.
 
 The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
 correction ``age + (commit edge - a)`` computed by the transmitter. The jump

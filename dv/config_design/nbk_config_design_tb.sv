@@ -35,6 +35,7 @@ module nbk_config_design_tb;
   localparam byte unsigned ADDR_BUF_DROPS = 8'h30;
   localparam byte unsigned ADDR_LAST_DELTA = 8'h37;
   localparam byte unsigned ADDR_HOLD_REFUSED = 8'h38;
+  localparam byte unsigned ADDR_SYNC_BASE = 8'h39;
   localparam byte unsigned ADDR_SCRATCH = 8'h1F;
   localparam byte unsigned ADDR_PORT_BASE = 8'h40;
 
@@ -103,6 +104,7 @@ module nbk_config_design_tb;
   logic [7:0] cfg_conv_timeout;
   logic [31:0] cfg_period;
   logic [31:0] cfg_inj_time;
+  logic [31:0] cfg_sync_base;
   logic [7:0] cfg_inj_code;
   logic [63:0] cfg_inj_mask;
   logic [63:0] cfg_ch_enable;
@@ -179,6 +181,7 @@ module nbk_config_design_tb;
       .cfg_conv_timeout   (cfg_conv_timeout),
       .cfg_period         (cfg_period),
       .cfg_inj_time       (cfg_inj_time),
+      .cfg_sync_base      (cfg_sync_base),
       .cfg_inj_code       (cfg_inj_code),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
@@ -287,7 +290,7 @@ module nbk_config_design_tb;
         mask  = 32'hFF;
       end
       8'h14: reset = 32'h1_0000;
-      8'h15, 8'h17, 8'h18, 8'h1F: ;
+      8'h15, 8'h17, 8'h18, 8'h1F, 8'h39: ;
       8'h16, 8'h1B: mask = 32'hFF;
       8'h19, 8'h1A: reset = 32'hFFFF_FFFF;
       8'h1C: begin
@@ -680,6 +683,7 @@ module nbk_config_design_tb;
       check_equal("cfg_conv_timeout", cfg_conv_timeout, model_reg[8'h13]);
       check_equal("cfg_period", cfg_period, model_reg[8'h14]);
       check_equal("cfg_inj_time", cfg_inj_time, model_reg[8'h15]);
+      check_equal("cfg_sync_base", cfg_sync_base, model_reg[ADDR_SYNC_BASE]);
       check_equal("cfg_inj_code", cfg_inj_code, model_reg[8'h16]);
       check_equal("cfg_inj_mask", cfg_inj_mask, {model_reg[8'h18], model_reg[8'h17]});
       check_equal("cfg_ch_enable", cfg_ch_enable, {model_reg[8'h1A], model_reg[8'h19]});
@@ -835,6 +839,23 @@ module nbk_config_design_tb;
       send(1, 8'(addr), reset);
     end
     drain();
+  endtask
+
+  // Reset value, every bit both ways, and writes to the read-only neighbours
+  task automatic test_sync_base();
+    int unsigned patterns[6];
+    check_equal("cfg_sync_base after reset", cfg_sync_base, 0);
+    send(0, ADDR_SYNC_BASE, $urandom);
+    patterns = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hAAAA_5555, 32'h5555_AAAA, 32'hFF00_0000, $urandom};
+    foreach (patterns[i]) begin
+      send(1, ADDR_SYNC_BASE, patterns[i]);
+      send(0, ADDR_SYNC_BASE, $urandom);
+    end
+    send(1, ADDR_LAST_DELTA, 32'h1234_5678);
+    send(1, ADDR_HOLD_REFUSED, 32'h1234_5678);
+    send(0, ADDR_SYNC_BASE, 0);
+    drain();
+    check_equal("cfg_sync_base after the last write", cfg_sync_base, patterns[5]);
   endtask
 
   task automatic test_actions();
@@ -1214,6 +1235,14 @@ module nbk_config_design_tb;
     @(negedge clk);
     rst <= 1'b0;
     @(negedge clk);
+
+    if (test_name == "sync_base") begin
+      test_sync_base();
+      repeat (10) @(negedge clk);
+      check_equal("replies outstanding at the end", expected_replies.size(), 0);
+      $display("test %s: %0d replies checked", test_name, replies_seen);
+      nbk_tb_pkg::tb_finish();
+    end
 
     if (test_name == "hold") begin
       test_hold();

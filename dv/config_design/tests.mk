@@ -9,3 +9,7 @@ TEST_config_design_smoke_ARGS := +seed=1 +test=smoke +timeout=400000
 TESTS += config_design_hold
 TEST_config_design_hold_BENCH := config_design
 TEST_config_design_hold_ARGS := +seed=3 +test=hold +timeout=200000
+
+TESTS += config_design_sync_base
+TEST_config_design_sync_base_BENCH := config_design
+TEST_config_design_sync_base_ARGS := +seed=4 +test=sync_base +timeout=20000

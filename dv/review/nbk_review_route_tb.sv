@@ -111,6 +111,7 @@ module nbk_review_route_tb;
   logic [  7:0] cfg_conv_timeout;
   logic [ 31:0] cfg_period;
   logic [ 31:0] cfg_inj_time;
+  logic [ 31:0] cfg_sync_base;
   logic [  7:0] cfg_inj_code;
   logic [ 63:0] cfg_inj_mask;
   logic [ 63:0] cfg_ch_enable;
@@ -261,6 +262,7 @@ module nbk_review_route_tb;
       .cfg_conv_timeout(cfg_conv_timeout),
       .cfg_period(cfg_period),
       .cfg_inj_time(cfg_inj_time),
+      .cfg_sync_base(cfg_sync_base),
       .cfg_inj_code(cfg_inj_code),
       .cfg_inj_mask(cfg_inj_mask),
       .cfg_ch_enable(cfg_ch_enable),

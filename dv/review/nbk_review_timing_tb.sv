@@ -69,6 +69,7 @@ module nbk_review_timing_tb;
   logic                src_periodic = 1'b0;
   logic [        31:0] inj_time = '0;
   logic                src_inject = 1'b0;
+  logic [        31:0] sync_base = '0;
   logic [   PORTS-1:0] m_sync_valid;
   logic [   PORTS-1:0] m_sync_ready = '1;
   logic [PORTS*16-1:0] m_sync_age;

@@ -11,6 +11,9 @@ module nbk_timing_design_tb;
   localparam int TRIG_LATENCY = 3;
   localparam int DELAY_LATENCY = 2;
 
+  // The load takes the sync_base input of the report cycle
+  localparam int BASE_LEAD = 3;
+
   // Receiver model: a field group is reported this long after its arrival
   // edge, a lone K-character sooner. Any value works for the timing unit.
   localparam int FIELD_LATENCY = 212;
@@ -84,6 +87,7 @@ module nbk_timing_design_tb;
   logic                src_periodic = 1'b0;
   logic [        31:0] inj_time = '0;
   logic                src_inject = 1'b0;
+  logic [        31:0] sync_base = '0;
   logic [   PORTS-1:0] m_sync_valid;
   logic [   PORTS-1:0] m_sync_ready = '0;
   logic [PORTS*16-1:0] m_sync_age;
@@ -173,6 +177,7 @@ module nbk_timing_design_tb;
   end
 
   // Expected model state, from the specification's equations
+  // A load's value without SYNC_BASE, which the monitor adds at the load
   typedef struct {
     int at;
     bit [31:0] value;
@@ -410,6 +415,7 @@ module nbk_timing_design_tb;
   bit [ 1:0] model_epoch;
   bit [ 1:0] epoch_history       [2];
   bit [31:0] model_delta;
+  bit [31:0] base_seen           [BASE_LEAD];
   int        next_force;
   bit        force_reload = 1'b0;
   bit        checking = 1'b1;
@@ -439,6 +445,10 @@ module nbk_timing_design_tb;
     epoch_history[1] = epoch_history[0];
     epoch_history[0] = model_epoch;
 
+    // sync_base as the design sampled it in the previous cycle, newest first
+    for (int i = BASE_LEAD - 1; i > 0; i--) base_seen[i] = base_seen[i-1];
+    base_seen[0] = sync_base;
+
     // Tile time
     if (cycle == release_cycle) begin
       model_now   = 0;
@@ -447,8 +457,8 @@ module nbk_timing_design_tb;
     end else if (loads.size() != 0 && loads[0].at == cycle) begin
       load        = loads.pop_front();
       load_now    = 1'b1;
-      model_now   = load.value;
-      model_delta = load.value - (previous + 1);
+      model_now   = base_seen[BASE_LEAD-1] + load.value;
+      model_delta = model_now - (previous + 1);
       model_epoch++;
       sync_count++;
       `NBK_CHECK_EQ(m_smark_seq, load.seq, "sync marker sequence number");
@@ -570,12 +580,14 @@ module nbk_timing_design_tb;
     end
   endtask
 
-  // Tile time of the last SYNC's sender at edge n, for the alignment checks
+  // Tile time of the last SYNC's sender at edge n, plus the SYNC_BASE that
+  // sync was loaded with, for the alignment checks
   int        sync_commit;
   bit [15:0] sync_correction;
+  bit [31:0] sync_far_base = '0;
 
   function automatic bit [31:0] far_time(int n);
-    return 32'(sync_correction) + 32'(n - sync_commit);
+    return sync_far_base + 32'(sync_correction) + 32'(n - sync_commit);
   endfunction
 
   task automatic pulse_probe(int port);
@@ -890,6 +902,138 @@ module nbk_timing_design_tb;
     `NBK_CHECK_EQ(now, far_time(cycle), "tile time after the sync");
   endtask
 
+  // SYNC_BASE. Ports 0 and 1 are parents with equal links, port 2 a child
+  // that gets the forwarded SYNCs, whose correction must not include the base.
+  int base_link_time;  // commit to load, in cycles
+
+  // A SYNC on port 0 whose load should land on target. The base follows from
+  // t(e) = SYNC_BASE + age + (e - a), with the age and e - a of our link model.
+  task automatic base_sync(string what, bit [31:0] target, bit [6:0] seq, bit marker_expected);
+    bit [31:0] base;
+    bit [31:0] old_time;
+    bit [31:0] jump;
+    int        load_at;
+    sync_commit     = cycle + 10;
+    sync_correction = 16'(40 + seq);
+    load_at         = sync_commit + base_link_time;
+    base            = target - 32'(sync_correction) - 32'(base_link_time);
+    sync_base     <= base;
+    sync_far_base = base;
+    send_sync(0, sync_commit, sync_correction, seq, 1'b1);
+    // The model's time before the load, read once the monitor has run
+    while (cycle < load_at - 1) @(negedge clk);
+    #1;
+    old_time = model_now;
+    @(negedge clk);
+    #1;
+    jump = target - (old_time + 32'd1);
+    `NBK_CHECK_EQ(sync_load, 1'b1, {what, ": load in the expected cycle"});
+    `NBK_CHECK_EQ(now, target, {what, ": loaded time"});
+    `NBK_CHECK_EQ(sync_delta, jump, {what, ": delta"});
+    `NBK_CHECK_EQ(m_smark_delta, jump, {what, ": sync marker delta"});
+    `NBK_CHECK_EQ(m_tmark_valid, marker_expected, {what, ": time marker at the load"});
+    if (marker_expected) begin
+      `NBK_CHECK_EQ(m_tmark_stamp, target & 32'hFF00_0000, {what, ": time marker stamp"});
+    end
+    wait_quiet();
+    `NBK_CHECK_EQ(last_delta, jump, {what, ": LAST_DELTA"});
+    `NBK_CHECK_EQ(now, far_time(cycle), {what, ": tile time equals base plus the sender's count"});
+  endtask
+
+  task automatic test_base();
+    bit [31:0] old_time;
+    int        report_at;
+    int        c;
+    failover_mask <= 4'b0011;
+    command_mask  <= 4'b0100;
+    port_up       <= 4'b0111;
+    link_delay = '{3, 3, 3, 3};
+    link_skew  = '{0, 0, 0, 0};
+    far_drift  = '{0, 0, 0, 0};
+    own_drift  = '{0, 0, 0, 0};
+    far_alive  = '{1, 1, 0, 0};
+    base_link_time = link_delay[0] + own_drift[0] + FIELD_LATENCY + LOAD_LATENCY;
+    cycles(20);
+    pulse_probe(0);
+    wait_quiet();
+    pulse_probe(1);
+    wait_quiet();
+
+    // A write alone does not move the tile time
+    old_time = now;
+    sync_base <= 32'hDEAD_BEEF;
+    cycles(100);
+    `NBK_CHECK_EQ(now, old_time + 32'd100, "tile time after a SYNC_BASE change alone");
+    `NBK_CHECK_EQ(sync_count, 0, "no load from a SYNC_BASE change");
+
+    // Into another 2^24 block, then exactly onto the start of that block
+    // from inside it, which needs the marker as well
+    base_sync("into block 12", 32'h1234_5678, 7'd1, 1'b1);
+    base_sync("onto 12000000 from inside the block", 32'h1200_0000, 7'd2, 1'b1);
+
+    // Near the top, then across the 2^32 wrap into block 0. The second base
+    // is FFFFxxxx, so base + age + (e - a) itself wraps.
+    base_sync("up to FFFFF000", 32'hFFFF_F000, 7'd3, 1'b1);
+    base_sync("across the wrap", 32'h0000_0010, 7'd4, 1'b1);
+    `NBK_CHECK(sync_far_base > 32'hFFFF_0000, "base of the wrapping sum");
+
+    // Within one block, not on its start: no marker
+    base_sync("within block 0", 32'h0000_8000, 7'd5, 1'b0);
+
+    // A TRIG reported with a SYNC is in the new time base, base included, and
+    // one reported a cycle earlier is in the old one
+    c               = cycle;
+    sync_commit     = c;
+    sync_correction = 16'd100;
+    sync_base     <= 32'h8765_4321;
+    sync_far_base = 32'h8765_4321;
+    send_sync(0, c, sync_correction, 7'd8, 1'b1);
+    send_trig(1, c, 16'd200, 7'd30, 1'b1);
+    wait_quiet();
+    `NBK_CHECK_EQ(last_trig_time, far_time(c) - 32'd200, "trigger reported with a base SYNC");
+    `NBK_CHECK_EQ(now, far_time(cycle), "tile time after the SYNC with a trigger");
+
+    c = cycle;
+    send_trig(1, c, 16'd200, 7'd31, 1'b1);
+    sync_base <= 32'h0765_4321;
+    send_sync(0, c, 16'd0, 7'd9, 1'b1, 1);
+    wait_quiet();
+    `NBK_CHECK_EQ(last_trig_time, far_time(c) - 32'd200,
+                  "trigger reported a cycle before a base SYNC, in the old base");
+    sync_commit     = c;
+    sync_correction = 16'd0;
+    sync_far_base   = 32'h0765_4321;
+    `NBK_CHECK_EQ(now, far_time(cycle), "tile time after the later SYNC");
+
+    // The base is taken in the report cycle: a change there is used, a change
+    // one cycle later waits for the next load
+    sync_base       <= 32'h0100_0000;
+    sync_far_base   = 32'h0100_0000;
+    sync_commit     = cycle + 10;
+    sync_correction = 16'd0;
+    report_at       = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
+    send_sync(0, sync_commit, sync_correction, 7'd16, 1'b1);
+    while (cycle < report_at) @(negedge clk);
+    sync_base     <= 32'h0200_0000;
+    sync_far_base = 32'h0200_0000;
+    wait_quiet();
+    `NBK_CHECK_EQ(now, far_time(cycle), "base changed in the report cycle");
+    `NBK_CHECK_EQ(now[31:24], 8'h02, "block of the base changed in the report cycle");
+
+    sync_commit     = cycle + 10;
+    report_at       = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
+    send_sync(0, sync_commit, sync_correction, 7'd17, 1'b1);
+    while (cycle < report_at + 1) @(negedge clk);
+    sync_base <= 32'h0300_0000;
+    wait_quiet();
+    `NBK_CHECK_EQ(now, far_time(cycle), "base changed the cycle after the report");
+    `NBK_CHECK_EQ(now[31:24], 8'h02, "block of the base changed the cycle after the report");
+
+    `NBK_CHECK_EQ(sync_count, 9, "syncs applied");
+    `NBK_CHECK_EQ(trig_count, 2, "triggers passed to the matcher");
+    `NBK_CHECK(marker_count >= 6, "time markers seen");
+  endtask
+
   initial begin
     string       name;
     int unsigned seed;
@@ -916,6 +1060,7 @@ module nbk_timing_design_tb;
       "basic":  test_basic();
       "marker": test_marker();
       "stale":  test_stale();
+      "base":   test_base();
       default:  `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
 

@@ -13,3 +13,7 @@ TEST_timing_design_marker_ARGS := +seed=2 +test=marker +timeout=17000000
 TESTS += timing_design_stale
 TEST_timing_design_stale_BENCH := timing_design
 TEST_timing_design_stale_ARGS := +seed=3 +test=stale +timeout=200000
+
+TESTS += timing_design_base
+TEST_timing_design_base_BENCH := timing_design
+TEST_timing_design_base_ARGS := +seed=4 +test=base +timeout=200000

@@ -75,6 +75,7 @@ module nbk_config #(
     output wire [  7:0] cfg_conv_timeout,
     output wire [ 31:0] cfg_period,
     output wire [ 31:0] cfg_inj_time,
+    output wire [ 31:0] cfg_sync_base,
     output wire [  7:0] cfg_inj_code,
     output wire [ 63:0] cfg_inj_mask,
     output wire [ 63:0] cfg_ch_enable,
@@ -248,6 +249,7 @@ module nbk_config #(
   reg [CONV_TIMEOUT_W-1:0] conv_timeout_reg;
   reg [NBK_TIME_W-1:0] period_reg;
   reg [NBK_TIME_W-1:0] inj_time_reg;
+  reg [NBK_TIME_W-1:0] sync_base_reg;
   reg [NBK_CODE_W-1:0] inj_code_reg;
   reg [NBK_NUM_CHANNELS-1:0] inj_mask_reg;
   reg [NBK_NUM_CHANNELS-1:0] ch_enable_reg;
@@ -560,6 +562,11 @@ module nbk_config #(
         write_mask = ALL_ONES;
         write_kind = WRITE_PLAIN;
       end
+      NBK_REG_SYNC_BASE: begin
+        read_value = sync_base_reg;
+        write_mask = ALL_ONES;
+        write_kind = WRITE_PLAIN;
+      end
       NBK_REG_INJ_CODE: begin
         read_value[NBK_CODE_W-1:0] = inj_code_reg;
         write_mask[NBK_CODE_W-1:0] = {NBK_CODE_W{1'b1}};
@@ -854,6 +861,7 @@ module nbk_config #(
       conv_timeout_reg   <= NBK_RST_CONV_TIMEOUT[CONV_TIMEOUT_W-1:0];
       period_reg         <= NBK_RST_PERIOD;
       inj_time_reg       <= {NBK_TIME_W{1'b0}};
+      sync_base_reg      <= {NBK_TIME_W{1'b0}};
       inj_code_reg       <= {NBK_CODE_W{1'b0}};
       inj_mask_reg       <= {NBK_NUM_CHANNELS{1'b0}};
       ch_enable_reg      <= {NBK_RST_CH_ENABLE, NBK_RST_CH_ENABLE} & BUILT_CHANNELS;
@@ -883,6 +891,7 @@ module nbk_config #(
         NBK_REG_CONV_TIMEOUT:   conv_timeout_reg <= cmd_wdata[CONV_TIMEOUT_W-1:0];
         NBK_REG_PERIOD:         period_reg <= cmd_wdata;
         NBK_REG_INJ_TIME:       inj_time_reg <= cmd_wdata;
+        NBK_REG_SYNC_BASE:      sync_base_reg <= cmd_wdata;
         NBK_REG_INJ_CODE:       inj_code_reg <= cmd_wdata[NBK_CODE_W-1:0];
         NBK_REG_INJ_MASK_LO:    inj_mask_reg[0+:NBK_REG_W] <= cmd_wdata & write_mask;
         NBK_REG_INJ_MASK_HI:    inj_mask_reg[NBK_REG_W+:NBK_REG_W] <= cmd_wdata & write_mask;
@@ -1032,6 +1041,7 @@ module nbk_config #(
   assign cfg_conv_timeout    = conv_timeout_reg;
   assign cfg_period          = period_reg;
   assign cfg_inj_time        = inj_time_reg;
+  assign cfg_sync_base       = sync_base_reg;
   assign cfg_inj_code        = inj_code_reg;
   assign cfg_inj_mask        = inj_mask_reg;
   assign cfg_ch_enable       = ch_enable_reg;

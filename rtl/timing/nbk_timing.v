@@ -2,7 +2,8 @@
 // n), probes, SYNC and TRIG arrival, markers and the periodic and injection
 // triggers. A SYNC reported by a receiver in cycle e, with arrival edge a and
 // age = correction + delay + drift at a clamped to 0..FFFF, loads the tile time
-// at edge L = e + 3 with t(L) = age + (r(L) - a) mod 2^16, and the new epoch,
+// at edge L = e + 3 with t(L) = base + age + (r(L) - a) mod 2^16, where base is
+// the sync_base input of cycle e, and the new epoch,
 // sync_load, the sync marker and delta = t(L) - (t(L-1) + 1) all show from
 // cycle L. A TRIG reported in cycle e leaves on m_trig in cycle x = e + 3 with
 // T = t(x) - age - (r(x) - a) mod 2^16, in the time base of cycle x. A
@@ -60,6 +61,7 @@ module nbk_timing (
     src_periodic,
     inj_time,
     src_inject,
+    sync_base,
     m_sync_valid,
     m_sync_ready,
     m_sync_age,
@@ -157,6 +159,7 @@ module nbk_timing (
   input wire src_periodic;
   input wire [TIME_W-1:0] inj_time;
   input wire src_inject;
+  input wire [TIME_W-1:0] sync_base;
 
   // Transmitter requests
   output wire [PORTS-1:0] m_sync_valid;
@@ -201,6 +204,7 @@ module nbk_timing (
   reg     [      EPOCH_W-1:0] edge_epoch_reg;
 
   // Sync load
+  reg     [       TIME_W-1:0] base_reg;
   wire                        sync_accept;
   wire    [         ID_W-1:0] sync_seq;
   wire    [      VALUE_W-1:0] sync_age;
@@ -219,6 +223,7 @@ module nbk_timing (
   wire    [        RES_W-1:0] trig_arrival;
   reg                         trig_step_reg;
   reg     [     OFFSET_W-1:0] trig_offset_reg;
+  reg     [       OFFSET_W:0] trig_offset_less_reg;
   reg     [         ID_W-1:0] trig_step_id_reg;
   reg     [      VALUE_W-1:0] trig_step_age_reg;
   reg                         trig_valid_reg;
@@ -367,9 +372,20 @@ module nbk_timing (
     end
   end
 
-  // Sync load value, then the jump
-  wire [   RES_W-1:0] sync_elapsed = res_reg + LAND_AHEAD - sync_arrival;
-  wire [OFFSET_W-1:0] sync_land = {1'b0, sync_age} + {1'b0, sync_elapsed};
+  // Sync load value, then the jump. SYNC_BASE is registered here, away from
+  // the configuration unit, and added in the same step as the age.
+  wire [RES_W-1:0] sync_elapsed = res_reg + LAND_AHEAD - sync_arrival;
+  wire [  TIME_W-1:0] sync_land =
+      base_reg + {{(TIME_W - VALUE_W) {1'b0}}, sync_age} +
+      {{(TIME_W - RES_W) {1'b0}}, sync_elapsed};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      base_reg <= {TIME_W{1'b0}};
+    end else begin
+      base_reg <= sync_base;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -382,7 +398,7 @@ module nbk_timing (
     end else begin
       load_pending_reg <= sync_accept;
       if (sync_accept) begin
-        load_value_reg <= {{(TIME_W - OFFSET_W) {1'b0}}, sync_land};
+        load_value_reg <= sync_land;
         load_seq_reg   <= sync_seq;
       end
 
@@ -395,30 +411,39 @@ module nbk_timing (
   end
 
   // Trigger time, taken from the counter's next value so that a sync landing
-  // at the same edge is already applied
+  // at the same edge is already applied. The load and count cases are
+  // subtracted separately and chosen after, to keep the load select out of
+  // the 32-bit subtraction. The count side takes offset - 1 from now, not
+  // offset from now + 1, so the two share no operand and synthesis does not
+  // merge them back.
   wire [RES_W-1:0] trig_elapsed = res_reg + LAND_AHEAD - trig_arrival;
+  wire [TIME_W-1:0] trig_on_load = load_value_reg - {{(TIME_W - OFFSET_W) {1'b0}}, trig_offset_reg};
+  wire [TIME_W-1:0] trig_on_count =
+      now_reg - {{(TIME_W - OFFSET_W - 1) {trig_offset_less_reg[OFFSET_W]}}, trig_offset_less_reg};
 
   always @(posedge clk) begin
     if (rst) begin
-      trig_step_reg     <= 1'b0;
-      trig_offset_reg   <= {OFFSET_W{1'b0}};
-      trig_step_id_reg  <= {ID_W{1'b0}};
-      trig_step_age_reg <= {VALUE_W{1'b0}};
-      trig_valid_reg    <= 1'b0;
-      trig_time_reg     <= {TIME_W{1'b0}};
-      trig_id_reg       <= {ID_W{1'b0}};
-      trig_age_reg      <= {VALUE_W{1'b0}};
+      trig_step_reg        <= 1'b0;
+      trig_offset_reg      <= {OFFSET_W{1'b0}};
+      trig_offset_less_reg <= {(OFFSET_W + 1) {1'b0}};
+      trig_step_id_reg     <= {ID_W{1'b0}};
+      trig_step_age_reg    <= {VALUE_W{1'b0}};
+      trig_valid_reg       <= 1'b0;
+      trig_time_reg        <= {TIME_W{1'b0}};
+      trig_id_reg          <= {ID_W{1'b0}};
+      trig_age_reg         <= {VALUE_W{1'b0}};
     end else begin
       trig_step_reg <= trig_accept;
       if (trig_accept) begin
-        trig_offset_reg   <= {1'b0, trig_age} + {1'b0, trig_elapsed};
-        trig_step_id_reg  <= trig_id;
-        trig_step_age_reg <= trig_age;
+        trig_offset_reg      <= {1'b0, trig_age} + {1'b0, trig_elapsed};
+        trig_offset_less_reg <= {2'b00, trig_age} + {2'b00, trig_elapsed} - 1'b1;
+        trig_step_id_reg     <= trig_id;
+        trig_step_age_reg    <= trig_age;
       end
 
       trig_valid_reg <= trig_step_reg;
       if (trig_step_reg) begin
-        trig_time_reg <= now_next - {{(TIME_W - OFFSET_W) {1'b0}}, trig_offset_reg};
+        trig_time_reg <= load_pending_reg ? trig_on_load : trig_on_count;
         trig_id_reg   <= trig_step_id_reg;
         trig_age_reg  <= trig_step_age_reg;
       end

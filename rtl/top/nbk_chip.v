@@ -193,6 +193,7 @@ module nbk_chip #(
   wire [                                     7:0] cfg_conv_timeout;
   wire [                          NBK_TIME_W-1:0] cfg_period;
   wire [                          NBK_TIME_W-1:0] cfg_inj_time;
+  wire [                          NBK_TIME_W-1:0] cfg_sync_base;
   wire [                          NBK_CODE_W-1:0] cfg_inj_code;
   wire [                   NBK_BUFFER_ADDR_W-1:0] cfg_run_room;
   wire [                               PORTS-1:0] probe_request;
@@ -308,6 +309,7 @@ module nbk_chip #(
       .src_periodic      (cfg_src_periodic),
       .inj_time          (cfg_inj_time),
       .src_inject        (cfg_src_inject),
+      .sync_base         (cfg_sync_base),
       .m_sync_valid      (kg_sync_valid),
       .m_sync_ready      (kg_sync_ready),
       .m_sync_age        (kg_sync_age),
@@ -588,6 +590,7 @@ module nbk_chip #(
       .cfg_conv_timeout   (cfg_conv_timeout),
       .cfg_period         (cfg_period),
       .cfg_inj_time       (cfg_inj_time),
+      .cfg_sync_base      (cfg_sync_base),
       .cfg_inj_code       (cfg_inj_code),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
