@@ -160,6 +160,11 @@ the current count rather than the offset from the next count, because
 synthesis merges two subtractions with a shared operand back into one behind
 the select.
 
+The transmitter's serializer runs on the residence counter as well. It starts
+a bit at every edge where the counter steps to 1 modulo 4, so the bit grid is
+placed by the chip reset alone, and a far receiver that stays locked through a
+soft link reset or a mode change has no reason to move its sampling point.
+
 Probes measure link delays. The prober halves the round trip less the far
 end's turnaround and less both ends' drift counters, and adds its own drift
 back whenever the delay is used. The picker can therefore move on either end

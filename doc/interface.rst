@@ -208,8 +208,9 @@ significant byte first. A packet occupies 9 characters, 360 cycles.
 
 The transmitter's serializer changes ``link_tx`` only at edges that are a
 multiple of 4 cycles apart. This bit grid is set by the chip reset, on the
-residence counter (bits start where it is a multiple of 4), and nothing else
-moves it. A soft link reset and a mode change keep it. The *commit edge* of a character is the rising
+residence counter (bits start at the edges where it steps to 1 modulo 4, the
+first of them at the first edge after the release), and nothing else moves
+it. A soft link reset and a mode change keep it. The *commit edge* of a character is the rising
 edge at which ``link_tx`` changes to the character's first bit. The *arrival
 edge* of a character at a receiver is the first rising edge at which
 ``link_rx`` carries that first bit. The *link delay* is arrival edge minus

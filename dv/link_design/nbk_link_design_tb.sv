@@ -1,4 +1,4 @@
-// Link smoke test: transmitter, a line with a set delay, receiver
+// Link designer tests: transmitter, a line with a set delay, receiver
 module nbk_link_design_tb;
 
   `include "nbk_tb.svh"
@@ -52,15 +52,18 @@ module nbk_link_design_tb;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic tx_soft_rst = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
 
   nbk_tb_watchdog #(.DEFAULT_CYCLES(1500000)) u_watchdog (.clk(clk));
 
-  // Residence counter, started close to its wrap
+  // Residence counter, started close to its wrap. In the reset test it is
+  // held at 0 during rst, as the chip reset does.
   logic   [15:0] res_time = 16'hF000;
   longint        cycle = 0;
+  bit            res_cleared_by_reset = 1'b0;
   always @(posedge clk) begin
-    res_time <= res_time + 16'd1;
+    res_time <= (rst && res_cleared_by_reset) ? 16'd0 : res_time + 16'd1;
     cycle    <= cycle + 1;
   end
 
@@ -208,7 +211,7 @@ module nbk_link_design_tb;
 
   nbk_link_tx u_tx (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst || tx_soft_rst),
       .link_tx           (link_tx),
       .res_time          (res_time),
       .port_mode         (tx_mode),
@@ -324,6 +327,8 @@ module nbk_link_design_tb;
   bit              prbs_phase = 1'b0;
   int              kgroups_checked = 0;
   int              packets_checked = 0;
+  bit              reset_test = 1'b0;
+  longint          sent_cycles           [    $];
 
   // Packets and requests change on the falling edge
   bit              packet_taken = 1'b0;
@@ -332,6 +337,7 @@ module nbk_link_design_tb;
     packet_taken <= s_pkt_valid && s_pkt_ready && !rst;
     if (s_pkt_valid && s_pkt_ready && !rst) begin
       sent_packets.push_back('{s_pkt_data, s_pkt_kind});
+      if (reset_test) sent_cycles.push_back(cycle);
     end
     for (int kind = 0; kind < KINDS; kind++) begin
       request_taken[kind] <= req_valid[kind] && req_ready[kind] && !rst;
@@ -426,7 +432,7 @@ module nbk_link_design_tb;
   endtask
 
   bit rst_held = 1'b0;
-  always @(posedge clk) rst_held <= rst;
+  always @(posedge clk) rst_held <= rst || tx_soft_rst;
 
   always @(negedge clk) begin
     if (rst_held) begin
@@ -462,7 +468,7 @@ module nbk_link_design_tb;
   // Receiver checks
   logic [7:0] drift_seen = '0;
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && !reset_test) begin
       if (probe_commit_valid) begin
         if ($test$plusargs("debug")) $display("%0d probe commit %h", cycle, probe_commit_time);
         probe_commits.push_back(probe_commit_time);
@@ -625,9 +631,229 @@ module nbk_link_design_tb;
              packets_checked, kgroups_checked);
   endtask
 
-  initial begin
-    void'(nbk_tb_pkg::tb_seed());
-    for (int kind = 0; kind < KINDS; kind++) req_valid[kind] = 1'b0;
+  // Soft link reset test
+  //
+  // The transmitter's soft reset is started at each residue of the residence
+  // counter modulo 4, in idle and inside a packet, while the far receiver
+  // runs on. The sampler below watches link_tx on its own.
+
+  localparam int RESIDUES = 4;
+  localparam int FIRST_CHAR_BITS = 2 * NBK_BITS_PER_CHAR;
+  localparam int RECOVERY_CYCLES = 3 * NBK_CLOCKS_PER_CHAR + MAX_DELAY + 10;
+  localparam int RESET_DELAYS = 2;
+  localparam int RESET_DELAY[RESET_DELAYS] = '{4, 9};
+  localparam int RESET_FRACTION[RESET_DELAYS] = '{0, 2};
+  localparam int PACKET_INSIDE_CYCLES = 150;
+  localparam int LOCK_WINDOW_CYCLES = int'(NBK_RST_LOCK_CFG[23:8]) * NBK_CLOCKS_PER_CHAR;
+  localparam longint RESET_WINDOW = longint'(NBK_LINK_RESET_CYCLES) + longint'(RECOVERY_CYCLES);
+  localparam longint MODE_WINDOW = 2 * longint'(PRBS_CYCLES);
+
+  bit     grid_known = 1'b0;
+  int     grid_phase = 0;
+  longint grid_changes = 0;
+  logic   line_previous = 1'b0;
+  bit     capture_on = 1'b0;
+  logic   captured_bits             [$];
+  longint last_reset_start = -1;
+  longint errors_allowed_until = -1;
+  int     packets_cut = 0;
+  int     first_idles_seen = 0;
+
+  // Line sampler: every change outside a reset lands on one grid, where the
+  // residence counter has just stepped to 1 modulo 4
+  always @(negedge clk) begin
+    int phase;
+    phase = int'(cycle % longint'(NBK_CLOCKS_PER_BIT));
+    if (reset_test && !rst_held) begin
+      if (link_tx !== line_previous) begin
+        `NBK_CHECK_EQ(res_time[1:0], 2'd1, "residence counter just after a link_tx change");
+        if (!grid_known) begin
+          grid_known = 1'b1;
+          grid_phase = phase;
+        end else begin
+          `NBK_CHECK(phase == grid_phase, $sformatf(
+                     "link_tx changed in cycle %0d, off the grid at phase %0d", cycle, grid_phase));
+        end
+        grid_changes++;
+      end
+      if (capture_on && grid_known && phase == grid_phase) begin
+        captured_bits.push_back(link_tx);
+        if (captured_bits.size() == FIRST_CHAR_BITS) capture_on = 1'b0;
+      end
+    end
+    line_previous = link_tx;
+  end
+
+  // Far receiver: stays locked, errors only around a reset, packets intact
+  // except the one a reset cut
+  always @(posedge clk) begin
+    if (reset_test && !rst) begin
+      if (m_pkt_valid) begin
+        while (sent_packets.size() > 0 && sent_cycles[0] < last_reset_start &&
+               sent_packets[0].data !== m_pkt_data) begin
+          void'(sent_packets.pop_front());
+          void'(sent_cycles.pop_front());
+          packets_cut++;
+        end
+        `NBK_CHECK(sent_packets.size() > 0, "packet received that was never sent");
+        if (sent_packets.size() > 0) begin
+          automatic packet_t expected = sent_packets.pop_front();
+          void'(sent_cycles.pop_front());
+          `NBK_CHECK_EQ(m_pkt_data, expected.data, "packet data");
+          `NBK_CHECK_EQ(m_pkt_kind, expected.kind, "packet kind");
+          `NBK_CHECK_EQ(m_pkt_crc_ok, 1'b1, "packet CRC flag");
+          packets_checked++;
+        end
+      end
+      if ($test$plusargs("debug") && (code_error_event || disp_error_event || m_pkt_abort))
+        $display(
+            "%0d far receiver: code %0d disparity %0d abort %0d",
+            cycle,
+            code_error_event,
+            disp_error_event,
+            m_pkt_abort
+        );
+      `NBK_CHECK(!lock_lost_event, "far receiver lost lock");
+      if (errors_allowed_until >= 0 && cycle > errors_allowed_until) begin
+        `NBK_CHECK(!m_pkt_abort, "packet aborted away from a reset");
+        `NBK_CHECK(!code_error_event, "code error away from a reset");
+        `NBK_CHECK(!disp_error_event, "disparity error away from a reset");
+        `NBK_CHECK(!field_error_event, "field error away from a reset");
+        `NBK_CHECK(!prbs_error_event, "PRBS error");
+      end
+    end
+  end
+
+  // The first character after the release must be IDLE, in either disparity.
+  // Bits before it may only continue the reset's low level.
+  task automatic check_first_char(int residue, bit in_packet);
+    int start = -1;
+    for (int offset = 0; offset + NBK_BITS_PER_CHAR <= FIRST_CHAR_BITS && start < 0; offset++) begin
+      logic [9:0] code;
+      for (int i = 0; i < NBK_BITS_PER_CHAR; i++) code[9-i] = captured_bits[offset+i];
+      if (code_is(code, CODE_IDLE)) start = offset;
+    end
+    `NBK_CHECK(start >= 0 && start < NBK_BITS_PER_CHAR, $sformatf(
+               "no IDLE in the first character after a reset at residue %0d, packet %0d",
+               residue,
+               in_packet));
+    for (int i = 0; i < start; i++) begin
+      `NBK_CHECK(captured_bits[i] === 1'b0, $sformatf(
+                 "bit %0d after the release is not the reset level (residue %0d, packet %0d)",
+                 i,
+                 residue,
+                 in_packet
+                 ));
+    end
+    if (start >= 0) first_idles_seen++;
+  endtask
+
+  task automatic soft_reset(int residue, bit in_packet);
+    logic [7:0] drift_before = drift;
+    int         cut_before = packets_cut;
+    if (in_packet) begin
+      traffic_on = 1'b1;
+      do wait_cycles(1); while (!packet_taken);
+      wait_cycles(PACKET_INSIDE_CYCLES);
+    end else begin
+      traffic_on = 1'b0;
+      wait_cycles(DRAIN_CYCLES);
+      `NBK_CHECK_EQ(sent_packets.size(), 0, "packets not received before an idle reset");
+    end
+    while (int'(res_time[1:0]) != residue) wait_cycles(1);
+
+    // res_time is sampled with the reset by the next rising edge
+    tx_soft_rst          = 1'b1;
+    last_reset_start     = cycle;
+    errors_allowed_until = cycle + RESET_WINDOW;
+    if ($test$plusargs("debug")) $display("%0d soft reset starts", cycle);
+    captured_bits.delete();
+    wait_cycles(NBK_LINK_RESET_CYCLES);
+    tx_soft_rst      = 1'b0;
+    capture_on       = 1'b1;
+    chars_since_flow = 0;
+
+    wait_cycles(RECOVERY_CYCLES + 2 * NBK_CLOCKS_PER_CHAR);
+    `NBK_CHECK(!capture_on, "first character after the release not captured");
+    check_first_char(residue, in_packet);
+    `NBK_CHECK(locked, "far receiver unlocked after a soft reset");
+    `NBK_CHECK_EQ(drift, drift_before, "far receiver's drift across a soft reset");
+
+    // Traffic after the release reaches the far end intact
+    traffic_on = 1'b1;
+    wait_cycles(4 * NBK_CHARS_PER_PACKET * NBK_CLOCKS_PER_CHAR);
+    traffic_on = 1'b0;
+    wait_cycles(DRAIN_CYCLES);
+    while (sent_packets.size() > 0 && sent_cycles[0] < last_reset_start) begin
+      void'(sent_packets.pop_front());
+      void'(sent_cycles.pop_front());
+      packets_cut++;
+    end
+    `NBK_CHECK_EQ(sent_packets.size(), 0, "packets sent after a soft reset but not received");
+    `NBK_CHECK_EQ(packets_cut - cut_before, int'(in_packet), "packets cut by a soft reset");
+
+    // Let the far receiver's error window close before the next reset
+    wait_cycles(LOCK_WINDOW_CYCLES);
+    $display("soft reset at residue %0d, %s: first IDLE seen, %0d packets so far", residue,
+             in_packet ? "inside a packet" : "idle", packets_checked);
+  endtask
+
+  task automatic run_reset_grid(int delay, int fraction_index);
+    int waited;
+    reset_test           = 1'b1;
+    res_cleared_by_reset = 1'b1;
+    rst                  = 1'b1;
+    traffic_on           = 1'b0;
+    requests_on          = 1'b0;
+    expect_no_idle       = 1'b0;
+    local_xoff           = 1'b0;
+    tx_mode              = NBK_PORT_MODE_NORMAL;
+    rx_mode              = NBK_PORT_MODE_NORMAL;
+    delay_cycles         = delay;
+    delay_fraction       = FRACTION_DELAYS[fraction_index];
+    initial_delay        = delay;
+    through_loop         = 1'b0;
+    grid_known           = 1'b0;
+    errors_allowed_until = -1;
+    last_reset_start     = -1;
+    sent_packets.delete();
+    sent_cycles.delete();
+    wait_cycles(10 + delay);
+    rst    = 1'b0;
+
+    waited = 0;
+    while (!locked && waited < LOCK_WAIT_CYCLES) begin
+      wait_cycles(1);
+      waited++;
+    end
+    `NBK_CHECK(locked, $sformatf("no lock at delay %0d", delay));
+    errors_allowed_until = cycle;
+    wait_cycles(100);
+
+    for (int residue = 0; residue < RESIDUES; residue++) begin
+      soft_reset(residue, 1'b1);
+      soft_reset(residue, 1'b0);
+    end
+
+    // A mode change keeps the grid as well; only the sampler checks here
+    errors_allowed_until = cycle + MODE_WINDOW;
+    prbs_phase           = 1'b1;
+    prbs_run             = 0;
+    tx_mode              = NBK_PORT_MODE_PRBS;
+    rx_mode              = NBK_PORT_MODE_PRBS;
+    wait_cycles(PRBS_CYCLES);
+    tx_mode          = NBK_PORT_MODE_NORMAL;
+    rx_mode          = NBK_PORT_MODE_NORMAL;
+    prbs_phase       = 1'b0;
+    chars_since_flow = 0;
+    wait_cycles(PRBS_CYCLES);
+    soft_reset(1, 1'b1);
+
+    $display("delay %0d + %0d/%0d: %0d link_tx changes on the grid", delay,
+             FRACTION_DELAYS[fraction_index], 2 * CLOCK_HALF, grid_changes);
+  endtask
+
+  task automatic run_smoke();
     for (int delay = 0; delay <= MAX_DELAY; delay++) begin
       for (int fraction = 0; fraction < FRACTIONS; fraction++) begin
         automatic int step = 0;
@@ -641,6 +867,24 @@ module nbk_link_design_tb;
     run_link(9, 2, 0, 1'b1, 1'b0, 1'b1);
     `NBK_CHECK(packets_checked > 500, "too few packets checked");
     `NBK_CHECK(kgroups_checked > 600, "too few K-groups checked");
+  endtask
+
+  task automatic run_reset_test();
+    for (int run = 0; run < RESET_DELAYS; run++) begin
+      run_reset_grid(RESET_DELAY[run], RESET_FRACTION[run]);
+    end
+    `NBK_CHECK_EQ(first_idles_seen, RESET_DELAYS * (2 * RESIDUES + 1), "first IDLEs seen");
+    `NBK_CHECK(grid_changes > 10000, "too few link_tx changes seen");
+  endtask
+
+  initial begin
+    string test_name;
+    void'(nbk_tb_pkg::tb_seed());
+    for (int kind = 0; kind < KINDS; kind++) req_valid[kind] = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (test_name == "reset_grid") run_reset_test();
+    else if (test_name == "smoke") run_smoke();
+    else `NBK_ERROR($sformatf("unknown test %s", test_name));
     `NBK_FINISH;
   end
 

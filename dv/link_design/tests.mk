@@ -7,3 +7,7 @@ BENCH_link_design_TOP := nbk_link_design_tb
 TESTS += link_design_smoke
 TEST_link_design_smoke_BENCH := link_design
 TEST_link_design_smoke_ARGS := +seed=1 +timeout=1500000
+
+TESTS += link_design_reset_grid
+TEST_link_design_reset_grid_BENCH := link_design
+TEST_link_design_reset_grid_ARGS := +seed=2 +test=reset_grid +timeout=1000000

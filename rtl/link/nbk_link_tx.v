@@ -3,11 +3,12 @@
 // At every character boundary one character is chosen by the fixed priority
 // (field characters of a started group, SYNC, TRIG, XON/XOFF, PROBE_REPLY,
 // PROBE, PROBE_ALL, packet character, new packet, IDLE), encoded and loaded
-// into a serializer that moves link_tx every four cycles. A field group takes
-// its request in the cycle that ends with the K-character's commit edge and
-// computes the field from the residence counter in the next cycle, 40 cycles
-// before d0 is due. Loopback and PRBS modes replace the normal choice between
-// packets and groups, and take effect only outside them.
+// into a serializer that moves link_tx every four cycles, on a grid taken from
+// the residence counter so that only the chip reset places it. A field group
+// takes its request in the cycle that ends with the K-character's commit edge
+// and computes the field from the residence counter in the next cycle, 40
+// cycles before d0 is due. Loopback and PRBS modes replace the normal choice
+// between packets and groups, and take effect only outside them.
 module nbk_link_tx #(
     parameter integer LOOP_DEPTH = 4
 ) (
@@ -53,7 +54,7 @@ module nbk_link_tx #(
 
   `include "nbk_defs.vh"
 
-  localparam [1:0] LAST_PHASE = NBK_CLOCKS_PER_BIT[1:0] - 2'd1;
+  localparam [1:0] LOAD_PHASE = 2'd0;
   localparam [3:0] LAST_BIT = NBK_BITS_PER_CHAR[3:0] - 4'd1;
   localparam [2:0] LAST_PACKET_CHAR = NBK_CHARS_PER_PACKET[2:0] - 3'd2;
   localparam [1:0] LAST_FIELD_CHAR = NBK_FIELD_CHARS[1:0] - 2'd1;
@@ -64,7 +65,6 @@ module nbk_link_tx #(
   localparam integer LOOP_COUNT_W = $clog2(LOOP_DEPTH + 1);
 
   // Serializer
-  reg [1:0] phase_reg;
   reg [3:0] bit_count_reg;
   reg [8:0] shift_reg;
   reg link_tx_reg;
@@ -142,7 +142,11 @@ module nbk_link_tx #(
   wire [LOOP_COUNT_W-1:0] loop_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire boundary = (phase_reg == LAST_PHASE) && (bit_count_reg == LAST_BIT);
+  // A bit starts at the edge that ends a cycle with res_time at 0 modulo 4.
+  // The residence counter is cleared only by the chip reset, so a soft link
+  // reset or a mode change leaves this grid where it was.
+  wire bit_load = (res_time[1:0] == LOAD_PHASE);
+  wire boundary = bit_load && (bit_count_reg == LAST_BIT);
   wire [15:0] commit_time = res_time + 16'd1;
   wire test_mode = (mode_reg != NBK_PORT_MODE_NORMAL);
   wire drop_requests = rst || test_mode;
@@ -175,7 +179,9 @@ module nbk_link_tx #(
     char_k         = 1'b1;
     char_data      = NBK_K_IDLE;
 
-    if (mode_now == NBK_PORT_MODE_NORMAL) begin
+    if (!out_of_reset_reg) begin
+      char_data = NBK_K_IDLE;
+    end else if (mode_now == NBK_PORT_MODE_NORMAL) begin
       if (group_open_reg) begin
         pick_field = 1'b1;
         char_k     = 1'b0;
@@ -207,7 +213,7 @@ module nbk_link_tx #(
         pick_packet = 1'b1;
         char_k      = 1'b0;
         char_data   = packet_data_reg[NBK_PACKET_W-1-:8];
-      end else if (!far_xoff && out_of_reset_reg) begin
+      end else if (!far_xoff) begin
         sop_open = 1'b1;
         if (s_pkt_valid) begin
           pick_sop = 1'b1;
@@ -242,14 +248,12 @@ module nbk_link_tx #(
   // Serializer
   always @(posedge clk) begin
     if (rst) begin
-      phase_reg     <= LAST_PHASE;
       bit_count_reg <= LAST_BIT;
       shift_reg     <= 9'h000;
       link_tx_reg   <= 1'b0;
       rd_reg        <= 1'b0;
     end else begin
-      phase_reg <= phase_reg + 2'd1;
-      if (phase_reg == LAST_PHASE) begin
+      if (bit_load) begin
         if (bit_count_reg == LAST_BIT) begin
           bit_count_reg <= 4'd0;
           link_tx_reg   <= char_code[9];
@@ -376,8 +380,11 @@ module nbk_link_tx #(
       packet_count_reg   <= 3'd0;
       packet_data_reg    <= {NBK_PACKET_W{1'b0}};
     end else begin
-      // The first character after a reset is IDLE, as it was with a holding register
-      out_of_reset_reg <= 1'b1;
+      // The first boundary can come up to four cycles after the release, and
+      // the choice is IDLE until it has passed
+      if (boundary) begin
+        out_of_reset_reg <= 1'b1;
+      end
 
       // The last data character is still on the line after the packet closes
       if (boundary) begin

@@ -3,8 +3,10 @@ module nbk_link_tx_checker (
     input logic        clk,
     input logic        rst,
     input logic        link_tx,
-    input logic [ 1:0] phase,
+    input logic [15:0] res_time,
     input logic        boundary,
+    input logic        char_k,
+    input logic [ 7:0] char_data,
     input logic        test_mode,
     input logic        s_pkt_valid,
     input logic        s_pkt_ready,
@@ -20,6 +22,8 @@ module nbk_link_tx_checker (
 
   localparam logic [1:0] KIND_LAST = 2'd2;
   localparam logic [1:0] MODE_LOOPBACK = 2'd1;
+  localparam logic [1:0] GRID_PHASE = 2'd1;
+  localparam logic [7:0] K_IDLE = 8'hBC;
 
   // The first edge only starts the reset, so the level checks wait for it
   logic reset_seen;
@@ -28,11 +32,34 @@ module nbk_link_tx_checker (
     if (rst) reset_seen <= 1'b1;
   end
 
+  // Set from a reset to the first character boundary after it
+  logic first_char;
+  always @(posedge clk) begin
+    if (rst) first_char <= 1'b1;
+    else if (boundary) first_char <= 1'b0;
+  end
+
   // Serializer grid and reset level
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) $changed(
+  //
+  // res_time is sampled after the edge that moved link_tx, so a change on the
+  // grid is seen with res_time at 1 modulo 4. Only the fall at the start of a
+  // reset may leave the grid.
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst && !$past(
+      rst
+  ) && $changed(
       link_tx
-  ) |-> phase == 2'd0)
-  else $error("nbk_link_tx: link_tx changed off the bit grid");
+  ) |-> res_time[1:0] == GRID_PHASE)
+  else $error("nbk_link_tx: link_tx changed off the bit grid (res_time %h)", res_time);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
+      rst
+  ) |-> res_time == $past(
+      res_time
+  ) + 16'd1)
+  else $error("nbk_link_tx: residence counter did not step by one");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) boundary && first_char |-> char_k && char_data == K_IDLE)
+  else $error("nbk_link_tx: first character after a reset is not IDLE");
 
   assert property (@(posedge clk) reset_seen && $past(rst) |-> !link_tx)
   else $error("nbk_link_tx: link_tx high after a reset cycle");
@@ -78,8 +105,10 @@ bind nbk_link_tx nbk_link_tx_checker u_link_tx_checker (
     .clk(clk),
     .rst(rst),
     .link_tx(link_tx),
-    .phase(phase_reg),
+    .res_time(res_time),
     .boundary(boundary),
+    .char_k(char_k),
+    .char_data(char_data),
     .test_mode(test_mode),
     .s_pkt_valid(s_pkt_valid),
     .s_pkt_ready(s_pkt_ready),
