@@ -374,6 +374,10 @@ The transmitter of the same port sends the state:
 * again every 128 characters in any case (a character is due when 127
   characters have passed without one).
 
+Characters sent in loopback or PRBS mode count toward the refresh as well, so
+after a test mode of 127 characters or more a XON or XOFF character is the
+first character sent in normal mode.
+
 A field group carrying the state does not cancel a due XON or XOFF
 character. The far-end state starts as XON after reset and changes only
 while the receiver is locked.

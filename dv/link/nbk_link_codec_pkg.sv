@@ -208,6 +208,29 @@ package nbk_link_codec_pkg;
     return 0;
   endfunction
 
+  // PRBS-7, x^7 + x^6 + 1: the state holds the last seven sequence bits,
+  // newest in bit 0, and a character carries eight, the earliest in bit 7
+  // Returns {state after, character}
+  function automatic bit [14:0] prbs_step(bit [6:0] state);
+    bit [7:0] value;
+    for (int i = 7; i >= 0; i--) begin
+      value[i] = state[6] ^ state[5];
+      state = {state[5:0], value[i]};
+    end
+    return {state, value};
+  endfunction
+
+  function automatic bit [7:0] prbs_char_after(bit [6:0] state);
+    bit [14:0] step = prbs_step(state);
+    return step[7:0];
+  endfunction
+
+  function automatic int bits_set(bit [7:0] value);
+    int count = 0;
+    for (int i = 0; i < 8; i++) count += value[i];
+    return count;
+  endfunction
+
   // CRC-8 over the top n bits of value, most significant bit first
   function automatic bit [7:0] crc8(bit [63:0] value, int n);
     bit [7:0] crc = NBK_CRC_INIT;

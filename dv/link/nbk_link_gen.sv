@@ -17,6 +17,7 @@ module nbk_link_gen #(
     bit [7:0] value;
     int flip_class;  // -1 for none
     bit any_value;  // a data character whose value may be changed
+    bit carry;  // a flip that does not fit moves on to the next character
   } gen_char_t;
 
   gen_char_t char_q[$];
@@ -38,12 +39,14 @@ module nbk_link_gen #(
     running = 0;
   endtask
 
-  task automatic send(bit k, bit [7:0] value, int flip_class = -1, bit any_value = 0);
+  task automatic send(bit k, bit [7:0] value, int flip_class = -1, bit any_value = 0,
+                      bit carry = 0);
     gen_char_t item;
     item.k = k;
     item.value = value;
     item.flip_class = flip_class;
     item.any_value = any_value;
+    item.carry = carry;
     char_q.push_back(item);
   endtask
 
@@ -65,6 +68,7 @@ module nbk_link_gen #(
         item.value = filler_value;
         item.flip_class = -1;
         item.any_value = 0;
+        item.carry = 0;
         if (char_q.size() > 0) item = char_q.pop_front();
 
         // A data character of free value is redrawn until it fits
@@ -76,6 +80,13 @@ module nbk_link_gen #(
             if (position >= 0) code = code ^ (10'h200 >> position);
           end
           if (position >= 0 && !makes_false_comma(previous, code)) break;
+
+          // A fixed character whose flip does not fit hands the flip to the next one
+          if (!item.any_value && item.carry && char_q.size() > 0 && char_q[0].flip_class < 0) begin
+            char_q[0].flip_class = item.flip_class;
+            code = encode(item.k, item.value, rd, rd_next);
+            break;
+          end
           if (!item.any_value) begin
             `NBK_ERROR($sformatf("%s: %s cannot be sent here (flip class %0d)", NAME, char_name(
                        item.k, item.value), item.flip_class));

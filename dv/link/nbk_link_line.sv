@@ -11,6 +11,7 @@ module nbk_link_line #(
     input  logic [ 1:0] grid_phase,
     input  logic        grid_valid,
     // receiver under test
+    input  logic [ 1:0] rx_mode,
     input  logic        rx_rst,
     input  logic [ 7:0] lock_errors,
     input  logic [15:0] lock_window,
@@ -157,6 +158,20 @@ module nbk_link_line #(
   int seen_crc_bad, seen_prbs;
   int total_packets, total_kgroups;
 
+  // PRBS checker and the characters a loopback port must send back
+  int exp_prbs, prbs_reseeds, prbs_checked;
+  bit prbs_seeded;
+  bit [6:0] prbs_state;
+  typedef struct {
+    bit k;
+    bit [7:0] value;
+    longint arrival;
+  } looped_t;
+  looped_t loop_q[$];
+  int loop_dropped;
+  longint mode_changed = 0;
+  bit [1:0] mode_last = NBK_PORT_MODE_NORMAL;
+
   // Reference receiver state
 
   typedef struct {
@@ -231,6 +246,7 @@ module nbk_link_line #(
     window_open = 0;
     in_packet = 0;
     in_group = 0;
+    prbs_seeded = 0;
   endfunction
 
   function automatic void lose_lock(longint char_arrival);
@@ -387,6 +403,23 @@ module nbk_link_line #(
       end
     end
 
+    if (rx_mode == NBK_PORT_MODE_PRBS) begin
+      prbs_char(result);
+      return;
+    end
+    if (rx_mode == NBK_PORT_MODE_LOOPBACK) begin
+      looped_t item;
+      if (result.code_err) begin
+        loop_dropped++;
+        return;
+      end
+      item.k = result.k;
+      item.value = result.byte_value;
+      item.arrival = char_arrival;
+      loop_q.push_back(item);
+      return;
+    end
+
     if (in_group) begin
       if (result.code_err) begin
         exp_field++;
@@ -428,6 +461,32 @@ module nbk_link_line #(
         push_expected(Q_PKT, item);
         in_packet = 0;
       end
+    end
+  endfunction
+
+  // PRBS checker: seeds from the first data character, a code error moves
+  // the sequence on without a count, 4 or more wrong bits reseed from the
+  // character. K-characters carry no sequence bits.
+  function automatic void prbs_char(decode_t result);
+    bit [7:0] wanted;
+    int wrong;
+    if (result.k && !result.code_err) return;
+    if (!prbs_seeded) begin
+      if (result.code_err) return;
+      prbs_state = result.byte_value[6:0];
+      prbs_seeded = 1;
+      return;
+    end
+    {prbs_state, wanted} = prbs_step(prbs_state);
+    if (result.code_err) return;
+    wrong = bits_set(wanted ^ result.byte_value);
+    exp_prbs += wrong;
+    prbs_checked++;
+    if (trace && wrong > 0) $display("%s model: cycle %0d PRBS %02h, expected %02h, %0d wrong", NAME,
+                                     cycle, result.byte_value, wanted, wrong);
+    if (wrong >= 4) begin
+      prbs_state = result.byte_value[6:0];
+      prbs_reseeds++;
     end
   endfunction
 
@@ -499,6 +558,8 @@ module nbk_link_line #(
 
   bit far_last;
   bit locked_last;
+  bit grid_seen = 0;
+  bit source_hist[16];
 
   always @(posedge clk) line_cycle();
 
@@ -518,7 +579,21 @@ module nbk_link_line #(
       ref_delay = int'(delay_cycles) + 1;
     end
 
-    // Source bits, one a cell
+    // Source bits, one a cell. The grid is known from the third bit of the
+    // first character, so its first two cells are taken from the history.
+    source_hist[sample_cycle%16] = line_in ^ flip_at.exists(sample_cycle);
+    if (grid_valid && !grid_seen) begin
+      longint last_cell = sample_cycle - (sample_cycle - longint'(grid_phase)) % NBK_CLOCKS_PER_BIT;
+      grid_seen = 1;
+      for (longint cell_cycle = last_cell - 2 * NBK_CLOCKS_PER_BIT; cell_cycle < sample_cycle;
+           cell_cycle += NBK_CLOCKS_PER_BIT) begin
+        line_bit_t line_bit;
+        line_bit.value = source_hist[cell_cycle%16];
+        line_bit.cell_start = cell_cycle;
+        line_bit.arrival = -1;
+        bit_q.push_back(line_bit);
+      end
+    end
     if (grid_valid && sample_cycle % NBK_CLOCKS_PER_BIT == longint'(grid_phase)) begin
       line_bit_t line_bit;
       line_bit.value = line_in ^ flip_at.exists(sample_cycle);
@@ -542,7 +617,8 @@ module nbk_link_line #(
                  $sformatf("%s receiver reports an event during reset", NAME));
       `NBK_CHECK(!locked && !far_xoff, $sformatf("%s locked or far_xoff set during reset", NAME));
     end else begin
-      `NBK_CHECK(!m_loop_valid, $sformatf("%s m_loop_valid in normal mode", NAME));
+      if (rx_mode == NBK_PORT_MODE_NORMAL && sample_cycle > mode_changed + 2 * NBK_CLOCKS_PER_CHAR)
+        `NBK_CHECK(!m_loop_valid, $sformatf("%s m_loop_valid in normal mode", NAME));
       item = '{default: 0};
       if (m_sop_valid) begin
         item.kind = m_sop_kind;
@@ -592,6 +668,11 @@ module nbk_link_line #(
     end
     far_last = far_xoff;
     locked_last = locked;
+    if (rx_mode != mode_last) begin
+      mode_changed = sample_cycle;
+      mode_last = rx_mode;
+      prbs_seeded = 0;
+    end
 
     if (rx_rst && !rx_rst_last) begin
       reset_seen = 1;
@@ -653,6 +734,10 @@ module nbk_link_line #(
     seen_packets = 0;
     seen_crc_bad = 0;
     seen_prbs = 0;
+    exp_prbs = 0;
+    prbs_reseeds = 0;
+    prbs_checked = 0;
+    loop_dropped = 0;
   endtask
 
   task automatic check_counts(string label);
@@ -671,7 +756,7 @@ module nbk_link_line #(
     `NBK_CHECK_EQ(seen_lost, exp_lost, {where, " lock losses"});
     `NBK_CHECK_EQ(seen_packets, exp_packets, {where, " packets"});
     `NBK_CHECK_EQ(seen_crc_bad, exp_crc_bad, {where, " packets with a bad CRC"});
-    `NBK_CHECK_EQ(seen_prbs, 0, {where, " PRBS errors in normal mode"});
+    `NBK_CHECK_EQ(seen_prbs, exp_prbs, {where, " PRBS errors"});
     for (int q = 0; q < NUM_QUEUES; q++) begin
       `NBK_CHECK_EQ(expected_q[q].size(), 0, {where, " ", queue_name[q], " events still expected"});
       `NBK_CHECK_EQ(seen_q[q].size(), 0, {where, " ", queue_name[q], " events unmatched"});

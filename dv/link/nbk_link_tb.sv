@@ -1,5 +1,6 @@
 // Link unit testbench: two ports, A and B, each a transmitter and a
-// receiver, joined by two line models (A to B and B to A)
+// receiver, joined by two line models (A to B and B to A). Each port's
+// receiver feeds its own transmitter's loopback input.
 `timescale 1ns / 1ps
 
 module nbk_link_tb;
@@ -33,7 +34,7 @@ module nbk_link_tb;
   logic [7:0] lock_errors_a = 8'd8, lock_errors_b = 8'd8;
   logic [15:0] lock_window_a = 16'd256, lock_window_b = 16'd256;
   logic [7:0] lock_commas_a = 8'd4, lock_commas_b = 8'd4;
-  logic [1:0] port_mode = NBK_PORT_MODE_NORMAL;
+  logic [1:0] port_mode_a = NBK_PORT_MODE_NORMAL, port_mode_b = NBK_PORT_MODE_NORMAL;
   logic gen_select_ab = 0;
 
   // Port A and port B
@@ -78,7 +79,7 @@ module nbk_link_tb;
   logic grid_valid_``side; \
   nbk_link_tx u_tx_``side ( \
       .clk(clk), .rst(tx_rst_``side), .link_tx(link_tx_``side), .res_time(res_time), \
-      .port_mode(port_mode), .s_pkt_valid(s_pkt_valid_``side), .s_pkt_ready(s_pkt_ready_``side), \
+      .port_mode(port_mode_``side), .s_pkt_valid(s_pkt_valid_``side), .s_pkt_ready(s_pkt_ready_``side), \
       .s_pkt_data(s_pkt_data_``side), .s_pkt_kind(s_pkt_kind_``side), \
       .s_pkt_pending(s_pkt_valid_``side), .far_xoff(far_xoff_``side), \
       .local_xoff(local_xoff_``side), .local_resend(local_resend_``side), \
@@ -92,11 +93,11 @@ module nbk_link_tb;
       .s_probe_valid(s_probe_valid_``side), .s_probe_ready(s_probe_ready_``side), \
       .s_probe_all_valid(s_probe_all_valid_``side), .s_probe_all_ready(s_probe_all_ready_``side), \
       .probe_commit_valid(probe_commit_valid_``side), .probe_commit_time(probe_commit_time_``side), \
-      .s_loop_valid(1'b0), .s_loop_char(9'd0), .pkt_sent_event(pkt_sent_event_``side), \
+      .s_loop_valid(m_loop_valid_``side), .s_loop_char(m_loop_char_``side), .pkt_sent_event(pkt_sent_event_``side), \
       .kchar_sent_event(kchar_sent_event_``side), .xoff_wait(xoff_wait_``side)); \
   nbk_link_rx u_rx_``side ( \
       .clk(clk), .rst(rx_rst_``side), .link_rx(link_rx_``side), .res_time(res_time), \
-      .port_mode(port_mode), .lock_errors(lock_errors_``side), .lock_window(lock_window_``side), \
+      .port_mode(port_mode_``side), .lock_errors(lock_errors_``side), .lock_window(lock_window_``side), \
       .lock_commas(lock_commas_``side), .m_sop_valid(m_sop_valid_``side), \
       .m_sop_kind(m_sop_kind_``side), .m_pkt_valid(m_pkt_valid_``side), \
       .m_pkt_data(m_pkt_data_``side), .m_pkt_kind(m_pkt_kind_``side), \
@@ -123,7 +124,7 @@ module nbk_link_tb;
       .s_probe_all_ready(s_probe_all_ready_``side)); \
   nbk_link_txmon #(.NAME(`"tx_``side`")) u_txmon_``side ( \
       .clk(clk), .cycle(cycle), .res_time(res_time), .rst(tx_rst_``side), .link_tx(link_tx_``side), \
-      .port_mode(port_mode), .s_pkt_valid(s_pkt_valid_``side), .s_pkt_ready(s_pkt_ready_``side), \
+      .port_mode(port_mode_``side), .s_pkt_valid(s_pkt_valid_``side), .s_pkt_ready(s_pkt_ready_``side), \
       .s_pkt_data(s_pkt_data_``side), .s_pkt_kind(s_pkt_kind_``side), .far_xoff(far_xoff_``side), \
       .local_xoff(local_xoff_``side), .local_resend(local_resend_``side), \
       .s_sync_valid(s_sync_valid_``side), .s_sync_ready(s_sync_ready_``side), \
@@ -158,7 +159,7 @@ module nbk_link_tb;
   nbk_link_line #(.NAME(`"name`")) u_path_``name ( \
       .clk(clk), .cycle(cycle), .res_offset(res_offset), .line_in(source), \
       .line_out(link_rx_``rx), .grid_phase(grid_phase_``grid), .grid_valid(grid_valid_``grid), \
-      .rx_rst(rx_rst_``rx), .lock_errors(lock_errors_``rx), .lock_window(lock_window_``rx), \
+      .rx_mode(port_mode_``rx), .rx_rst(rx_rst_``rx), .lock_errors(lock_errors_``rx), .lock_window(lock_window_``rx), \
       .lock_commas(lock_commas_``rx), .m_sop_valid(m_sop_valid_``rx), .m_sop_kind(m_sop_kind_``rx), \
       .m_pkt_valid(m_pkt_valid_``rx), .m_pkt_data(m_pkt_data_``rx), .m_pkt_kind(m_pkt_kind_``rx), \
       .m_pkt_crc_ok(m_pkt_crc_ok_``rx), .m_pkt_abort(m_pkt_abort_``rx), \

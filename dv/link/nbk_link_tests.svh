@@ -86,7 +86,8 @@
   int chars_since_flip = 0;
   always @(u_txmon_a.predicted) begin
     chars_since_flip++;
-    if (flips_on && u_txmon_a.pred_ok && chars_since_flip >= 6 && $urandom_range(3) == 0) begin
+    if (flips_on && u_txmon_a.pred_ok && chars_since_flip >= 6 && $urandom_range(3) == 0 &&
+        (u_txmon_a.pred_mode == NBK_PORT_MODE_NORMAL || !u_txmon_a.pred_late.k)) begin
       automatic int flip_class = $urandom_range(FLIP_CLASSES - 1);
       int position;
       if (u_txmon_a.pred_late.k && flip_class == FLIP_SUBSTITUTE) flip_class = FLIP_CODE;
@@ -106,6 +107,10 @@
     tx_rst_b = 1;
     rx_rst_b = 1;
     tick(16);
+
+    // The chip reset restarts the residence counter, so its release is placed
+    // where the first edge after it has the counter at a multiple of 4
+    while (2'(res_time + 16'd1) != 2'd0) tick();
     tx_rst_a = 0;
     rx_rst_a = 0;
     tx_rst_b = 0;
@@ -563,9 +568,11 @@
     u_gen_ab.send(1, NBK_K_TRIG);
     u_gen_ab.send(0, 8'h77);
     gen_packet(NBK_KIND_CTRL, 8);
-    data = random_packet(NBK_KIND_HIT, 1);  // disparity error inside a packet
+    // Disparity error inside a packet, on character 4 or the first later one whose code allows it
+    data = random_packet(NBK_KIND_HIT, 1);
     u_gen_ab.send(1, NBK_K_SOP_HIT);
-    for (int i = 0; i < 8; i++) u_gen_ab.send(0, data[63-8*i-:8], i == 4 ? FLIP_DISPARITY : -1);
+    for (int i = 0; i < 8; i++)
+      u_gen_ab.send(0, data[63-8*i-:8], i == 4 ? FLIP_DISPARITY : -1, 0, i >= 4 && i < 7);
     gen_wait();
     check_all("scripted");
     `NBK_CHECK_EQ(u_path_ab.exp_abort, 5, "aborts in the script");
@@ -676,52 +683,262 @@
     `NBK_CHECK_EQ(u_path_ab.seen_lost, u_path_ab.exp_lost, "lock losses");
   endtask
 
-  // Soft link reset of port A in mid-traffic
+  // Soft link reset of port A in mid-traffic, released at every residue of
+  // the bit grid. A keeps its grid, so B stays in step without picker moves.
 
   task automatic test_reset();
-    longint start, first_commit, arrival;
+    longint start, release_edge;
     int packets_before;
+    int residue_seen[4] = '{0, 0, 0, 0};
     lock_commas_a = 8'd1;
     u_path_ba.set_line(7, 5000);
     u_path_ab.set_line(2, 12000);
     bring_up();
     traffic_a = 1;
     group_period_a = 200;
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 8; round++) begin
+      int line_delay = 7 + round % 4;
       traffic_b = 0;
       tick(1500 + $urandom_range(700));
 
-      // rst starts so that B's character arrives at A in the first cycle after it
-      // and A's bit grid keeps its phase. B's flow-control refresh outranks
-      // IDLE, so the reset is placed where no refresh is due for a while and
-      // that character is a comma.
+      // B's character arrives at A in the first cycle after the reset. The
+      // line delay from B moves that cycle, and with it the release, round
+      // the bit grid. B's flow-control refresh outranks IDLE, so the reset is
+      // placed where no refresh is due for a while and that character is a comma.
       do tick(); while (!(u_txmon_a.packet_active && (cycle + NBK_LINK_RESET_CYCLES + 1 -
-          u_txmon_b.first_commit - u_path_ba.delay_cycles - 1) % NBK_CLOCKS_PER_CHAR == 0 &&
+          u_txmon_b.first_commit - line_delay - 1) % NBK_CLOCKS_PER_CHAR == 0 &&
           !u_drv_b.busy() && u_txmon_b.since_fc < NBK_FC_REFRESH_CHARS - 8));
       u_drv_a.request_reply(res_time - 16'd20, 7'h11);
       tx_rst_a = 1;
       rx_rst_a = 1;
       start = cycle;
-      tick(NBK_LINK_RESET_CYCLES);
+      tick(4);
+      u_path_ba.set_line(line_delay, 5000);
+      tick(NBK_LINK_RESET_CYCLES - 4);
       tx_rst_a = 0;
       rx_rst_a = 0;
-      first_commit = start + NBK_LINK_RESET_CYCLES + 1;
-      arrival = first_commit;
+      release_edge = start + NBK_LINK_RESET_CYCLES + 1;
+      residue_seen[(release_edge - u_txmon_a.grid_phase) % NBK_CLOCKS_PER_BIT]++;
 
-      // A packet from B right behind the comma that arrives first
-      tick(5);
-      `NBK_CHECK_EQ(u_txmon_a.first_commit, first_commit, "first commit edge after reset");
+      // The first IDLE starts on the old grid, within a bit of the release
+      tick(2 * NBK_CLOCKS_PER_CHAR);
+      `NBK_CHECK(u_txmon_a.first_commit >= release_edge, $sformatf(
+                 "first character after the reset released at edge %0d not found", release_edge));
+      `NBK_CHECK_EQ(u_txmon_a.first_commit % NBK_CLOCKS_PER_BIT, longint'(u_txmon_a.grid_phase),
+                    "bit grid phase of the first character after reset");
+      $display("link_reset: round %0d, released at edge %0d (grid residue %0d), first commit %0d",
+               round, release_edge, (release_edge - u_txmon_a.grid_phase) % NBK_CLOCKS_PER_BIT,
+               u_txmon_a.first_commit);
+
+      // A packet from B right behind the comma that arrived first
       packets_before = u_path_ba.total_packets;
       u_drv_b.send_packet(random_packet(NBK_KIND_CTRL, 1), NBK_KIND_CTRL);
       tick(NBK_CLOCKS_PER_PACKET + 200);
       `NBK_CHECK(u_path_ba.total_packets == packets_before + 1, $sformatf(
-                 "packet behind the comma that arrived at edge %0d not delivered", arrival));
+                 "packet from B after the reset released at edge %0d not delivered", release_edge));
+      `NBK_CHECK_EQ(drift_b, u_path_ab.drift_at(cycle), "drift of receiver B after A's reset");
       traffic_b = 1;
     end
+    foreach (residue_seen[i]) `NBK_CHECK(residue_seen[i] > 0, $sformatf("no reset released at grid residue %0d", i));
     drain();
     u_path_ab.check_counts("reset");
     $display("link_reset: %0d packets to A, %0d to B", u_path_ba.total_packets,
              u_path_ab.total_packets);
+  endtask
+
+  // Bit grid on the residence counter after the first reset
+
+  task automatic test_grid();
+    bring_up();
+    `NBK_CHECK_EQ(u_txmon_a.grid_res_phase, 2'd1, "residence counter at A's commit edges, modulo 4");
+    `NBK_CHECK_EQ(u_txmon_b.grid_res_phase, 2'd1, "residence counter at B's commit edges, modulo 4");
+    $display("link_grid: first commit of A at residence %04h, of B at %04h", u_txmon_a.first_commit_res,
+             u_txmon_b.first_commit_res);
+  endtask
+
+  // PRBS from A into B, flips placed on A's data characters
+
+  task automatic set_mode(bit side_b, bit [1:0] mode);
+    mid_char(side_b);
+    if (side_b) port_mode_b = mode;
+    else port_mode_a = mode;
+  endtask
+
+  // The monitor follows the mode change at the boundary the specification
+  // gives, and reports any character that disagrees
+  task automatic wait_mode(bit side_b, bit [1:0] mode);
+    int waited = 0;
+    while ((side_b ? u_txmon_b.mode_now : u_txmon_a.mode_now) != mode) begin
+      tick();
+      if (++waited > 3 * NBK_CLOCKS_PER_PACKET) begin
+        `NBK_ERROR($sformatf("transmitter %s not in mode %0d within %0d cycles", side_b ? "B" : "A", mode,
+                             waited));
+        return;
+      end
+    end
+  endtask
+
+  task automatic prbs_flips(int cycles);
+    flips_on = 1;
+    tick(cycles);
+    flips_on = 0;
+    tick(200);
+  endtask
+
+  task automatic test_prbs();
+    lock_errors_a = 8'd255;
+    lock_errors_b = 8'd255;
+    u_path_ab.set_line(4, 8000);
+    u_path_ba.set_line(6, 2000);
+    bring_up();
+
+    // B first, so that its checker sees A's first PRBS character
+    set_mode(1, NBK_PORT_MODE_PRBS);
+    tick(400);
+
+    // A enters during a packet, which finishes first
+    u_drv_a.send_packet(random_packet(NBK_KIND_HIT, 1), NBK_KIND_HIT);
+    while (!u_txmon_a.packet_active) tick();
+    tick(3 * NBK_CLOCKS_PER_CHAR);
+    set_mode(0, NBK_PORT_MODE_PRBS);
+    `NBK_CHECK(u_txmon_a.packet_active, "packet of A still on the line at the mode change");
+    wait_mode(0, NBK_PORT_MODE_PRBS);
+    prbs_flips(40000);
+
+    // K-group requests are dropped and a packet waits
+    request_one(NBK_K_TRIG);
+    request_one(NBK_K_SYNC);
+    request_one(NBK_K_PROBE);
+    u_drv_a.request_probe_all();
+    u_drv_a.send_packet(random_packet(NBK_KIND_CTRL, 1), NBK_KIND_CTRL);
+    tick(800);
+    `NBK_CHECK_EQ(u_drv_a.pending_packets(), 1, "packets waiting at A in PRBS mode");
+
+    // Back to normal: the packet leaves. Then in again during a TRIG group.
+    set_mode(0, NBK_PORT_MODE_NORMAL);
+    tick(2 * NBK_CLOCKS_PER_PACKET);
+    `NBK_CHECK_EQ(u_drv_a.pending_packets(), 0, "packets waiting at A in normal mode");
+    request_one(NBK_K_TRIG);
+    do @(u_txmon_a.predicted); while (!(u_txmon_a.pred_late.k && u_txmon_a.pred_late.value == NBK_K_TRIG));
+    tick(NBK_CLOCKS_PER_CHAR + STIM_OFFSET);
+    port_mode_a = NBK_PORT_MODE_PRBS;
+    `NBK_CHECK(u_txmon_a.fields_left > 0, "TRIG field of A on the line at the mode change");
+    tick(4 * NBK_CLOCKS_PER_CHAR);
+    `NBK_CHECK_EQ(u_txmon_a.mode_now, NBK_PORT_MODE_PRBS, "mode of A after its TRIG group");
+    prbs_flips(30000);
+
+    // Out again, A first, so that B's checker sees A's last PRBS character
+    set_mode(0, NBK_PORT_MODE_NORMAL);
+    tick(400);
+    set_mode(1, NBK_PORT_MODE_NORMAL);
+    tick(400);
+    drain();
+    check_all("prbs");
+    $display("link_prbs: A sent %0d PRBS data characters, flips placed %0d substitute, %0d disparity, %0d code",
+             u_txmon_a.stat_prbs_chars, flip_tally[FLIP_SUBSTITUTE], flip_tally[FLIP_DISPARITY],
+             flip_tally[FLIP_CODE]);
+    $display("link_prbs: B checked %0d characters, %0d PRBS bit errors expected, %0d counted, %0d reseeds",
+             u_path_ab.prbs_checked, u_path_ab.exp_prbs, u_path_ab.seen_prbs, u_path_ab.prbs_reseeds);
+    $display("link_prbs: A checked %0d characters, %0d PRBS bit errors expected, %0d counted",
+             u_path_ba.prbs_checked, u_path_ba.exp_prbs, u_path_ba.seen_prbs);
+    `NBK_CHECK(u_path_ab.prbs_checked > 1500 && u_path_ab.exp_prbs >= 20 && u_path_ab.exp_code >= 10 &&
+               u_path_ab.prbs_reseeds > 0, "too few PRBS characters, errors or reseeds on the line from A");
+    `NBK_CHECK(u_path_ba.prbs_checked > 1500, "too few PRBS characters on the line from B");
+  endtask
+
+  // Loopback at B: A's decoded characters come back, code errors left out,
+  // IDLE only while nothing waits
+
+  localparam int LOOP_LATENCY = 52 + 2 * NBK_CLOCKS_PER_CHAR;
+  bit loop_check_on = 0, loop_started = 0;
+  int loop_matched = 0, loop_fillers = 0;
+
+  always @(posedge clk) begin
+    while (loop_check_on && u_txmon_b.loop_sent.size() > 0) begin
+      automatic bit k = u_txmon_b.loop_sent[0].k;
+      automatic bit [7:0] value = u_txmon_b.loop_sent[0].value;
+      automatic longint commit = u_txmon_b.loop_sent[0].commit;
+      automatic bit idle = k && value == NBK_K_IDLE;
+      void'(u_txmon_b.loop_sent.pop_front());
+
+      // Until A sends something other than IDLE, IDLEs are not counted
+      if (!loop_started) begin
+        while (u_path_ab.loop_q.size() > 0 && u_path_ab.loop_q[0].k &&
+               u_path_ab.loop_q[0].value == NBK_K_IDLE) void'(u_path_ab.loop_q.pop_front());
+        if (u_path_ab.loop_q.size() > 0) loop_started = 1;
+        else begin
+          `NBK_CHECK(idle, $sformatf("B returns %s at edge %0d before A sent anything but IDLE",
+                                     char_name(k, value), commit));
+          continue;
+        end
+      end
+      if (u_path_ab.loop_q.size() > 0 && u_path_ab.loop_q[0].k == k &&
+          u_path_ab.loop_q[0].value == value) begin
+        void'(u_path_ab.loop_q.pop_front());
+        loop_matched++;
+      end else if (idle) begin
+        loop_fillers++;
+        if (u_path_ab.loop_q.size() > 0) begin
+          `NBK_CHECK(commit <= u_path_ab.loop_q[0].arrival + LOOP_LATENCY, $sformatf(
+                     "B returns IDLE at edge %0d while %s, arrived at edge %0d, waits", commit,
+                     char_name(u_path_ab.loop_q[0].k, u_path_ab.loop_q[0].value),
+                     u_path_ab.loop_q[0].arrival));
+        end
+      end else begin
+        `NBK_ERROR($sformatf("B returns %s at edge %0d, expected %s", char_name(k, value), commit,
+                             u_path_ab.loop_q.size() > 0 ? char_name(u_path_ab.loop_q[0].k,
+                             u_path_ab.loop_q[0].value) : "nothing"));
+        if (u_path_ab.loop_q.size() > 0) void'(u_path_ab.loop_q.pop_front());
+      end
+    end
+  end
+
+  task automatic test_loopback();
+    int left = 0;
+    lock_errors_a = 8'd255;
+    lock_errors_b = 8'd255;
+    u_path_ab.set_line(5, 3000);
+    u_path_ba.set_line(8, 10000);
+    bring_up();
+
+    // B enters at the end of its own packet while A is quiet. Its later
+    // packets wait and its K-group requests are dropped.
+    traffic_b = 1;
+    group_period_b = 300;
+    while (!u_txmon_b.packet_active) tick();
+    tick(2 * NBK_CLOCKS_PER_CHAR);
+    u_txmon_b.loop_sent.delete();
+    u_path_ab.loop_q.delete();
+    loop_check_on = 1;
+    set_mode(1, NBK_PORT_MODE_LOOPBACK);
+    `NBK_CHECK(u_txmon_b.packet_active, "packet of B still on the line at the mode change");
+    wait_mode(1, NBK_PORT_MODE_LOOPBACK);
+
+    // Traffic from A with flips, returned by B
+    group_period_a = 300;
+    traffic_a = 1;
+    flips_on = 1;
+    tick(50000);
+    flips_on = 0;
+    traffic_a = 0;
+    while (u_drv_a.busy() || u_txmon_a.packet_active) tick();
+    tick(800);
+    `NBK_CHECK(u_drv_b.pending_packets() > 0, "no packet waits at B in loopback");
+
+    // B back to normal, its waiting packets leave
+    group_period_b = 0;
+    set_mode(1, NBK_PORT_MODE_NORMAL);
+    tick(800);
+    loop_check_on = 0;
+    foreach (u_path_ab.loop_q[i]) if (!(u_path_ab.loop_q[i].k && u_path_ab.loop_q[i].value == NBK_K_IDLE)) left++;
+    `NBK_CHECK_EQ(left, 0, "characters decoded by B in loopback and never returned");
+    drain();
+    check_all("loopback");
+    $display("link_loopback: B returned %0d characters and %0d filling IDLEs, left out %0d with a code error",
+             loop_matched, loop_fillers, u_path_ab.loop_dropped);
+    $display("link_loopback: flips placed %0d substitute, %0d disparity, %0d code", flip_tally[FLIP_SUBSTITUTE],
+             flip_tally[FLIP_DISPARITY], flip_tally[FLIP_CODE]);
+    `NBK_CHECK(loop_matched > 1000 && u_path_ab.loop_dropped >= 10, "too few characters returned or left out");
   endtask
 
   // Throughput and flow-control share
@@ -770,6 +987,9 @@
       "lock": test_lock();
       "reset": test_reset();
       "throughput": test_throughput();
+      "grid": test_grid();
+      "prbs": test_prbs();
+      "loopback": test_loopback();
       default: `NBK_ERROR($sformatf("unknown test %s", test_name));
     endcase
     `NBK_FINISH;

@@ -66,6 +66,7 @@ module nbk_link_txmon #(
     bit [15:0] commit_res;
     bit k;
     bit [7:0] value;
+    bit [1:0] mode;
   } sent_t;
 
   // Input history by cycle
@@ -81,7 +82,11 @@ module nbk_link_txmon #(
   // Grid and character assembly
   bit rst_last = 1;
   bit in_reset = 1;
+  longint release_edge = -1;
   longint first_commit = -1;
+  bit [15:0] first_commit_res;
+  bit [1:0] grid_res_phase;  // residence counter at a commit edge, modulo 4
+  bit first_late_reported;
   bit [9:0] char_bits;
   bit cell_value;
   bit tx_rd;
@@ -102,11 +107,22 @@ module nbk_link_txmon #(
   longint last_resend;
   int handshake_kind;  // K byte taken in the decision cycle, 0 for none
 
+  // Port modes: the mode in effect, characters sent in it, PRBS state
+  bit [1:0] mode_now;
+  int mode_chars;
+  bit prbs_started;
+  bit [6:0] prbs_state;
+  int drop_wait;
+  bit refresh_after_test;
+  sent_t loop_sent[$];
+  int stat_prbs_chars;
+
   // Prediction of the character at the next boundary
   event predicted;
   longint pred_commit;
   bit pred_ok;
   char_t pred_late, pred_early;
+  bit [1:0] pred_mode;
   bit [9:0] pred_code;
   bit pred_rd;
   bit [9:0] last_code;
@@ -200,10 +216,29 @@ module nbk_link_txmon #(
     sent.commit_res = commit_res;
     sent.k = result.k;
     sent.value = result.byte_value;
+    sent.mode = pred_mode;
     sent_log.push_back(sent);
     if (sent_log.size() > 512) void'(sent_log.pop_front());
 
-    if (port_mode != NBK_PORT_MODE_NORMAL) return;
+    if (pred_mode != NBK_PORT_MODE_NORMAL) begin
+      take_test_char(result, sent);
+      return;
+    end
+
+    // A test mode passes many characters without XON or XOFF, so a refresh
+    // is due at once after it. A missing one is reported once and then
+    // followed, so that the rest of the stream is still checked.
+    if (refresh_after_test && pred_late.k && pred_late.value inside {NBK_K_XON, NBK_K_XOFF} &&
+        !(result.k && result.byte_value inside {NBK_K_XON, NBK_K_XOFF})) begin
+      `NBK_ERROR($sformatf(
+                 "%s sends %s at edge %0d, first character after a test mode; %0d characters passed without XON or XOFF, so %s is due",
+                 NAME, what, commit, since_fc, char_name(1, pred_late.value)));
+      refresh_after_test = 0;
+      since_fc = 0;
+      pred_late.k = result.k;
+      pred_late.value = result.byte_value;
+    end
+    if (result.k && result.byte_value inside {NBK_K_XON, NBK_K_XOFF}) refresh_after_test = 0;
 
     `NBK_CHECK((result.k == pred_late.k && result.byte_value == pred_late.value) ||
                (result.k == pred_early.k && result.byte_value == pred_early.value), $sformatf(
@@ -284,17 +319,7 @@ module nbk_link_txmon #(
         NBK_K_IDLE: stat_idle++;
         default: ;
       endcase
-      if (result.byte_value != NBK_K_IDLE && result.byte_value != NBK_K_SOP_CTRL &&
-          result.byte_value != NBK_K_SOP_HIT && result.byte_value != NBK_K_SOP_TAG) begin
-        if (kchar_pulse_q.size() == 0) begin
-          `NBK_ERROR($sformatf("%s %s at edge %0d without kchar_sent_event", NAME, what, commit));
-        end else begin
-          longint pulse = kchar_pulse_q.pop_front();
-          `NBK_CHECK(pulse == commit || pulse == commit - 1, $sformatf(
-                     "%s kchar_sent_event in cycle %0d for %s committed at edge %0d", NAME, pulse,
-                     what, commit));
-        end
-      end
+      check_kchar_pulse(result, commit);
       if (!kinds_sent.exists(result.byte_value)) kinds_sent[result.byte_value] = 0;
       kinds_sent[result.byte_value]++;
     end else if (packet_active) begin
@@ -318,6 +343,59 @@ module nbk_link_txmon #(
     else since_fc = 0;
   endtask
 
+  task automatic check_kchar_pulse(decode_t result, longint commit);
+    string what = char_name(result.k, result.byte_value);
+    if (!result.k || result.byte_value == NBK_K_IDLE || result.byte_value == NBK_K_SOP_CTRL ||
+        result.byte_value == NBK_K_SOP_HIT || result.byte_value == NBK_K_SOP_TAG) return;
+    if (kchar_pulse_q.size() == 0) begin
+      `NBK_ERROR($sformatf("%s %s at edge %0d without kchar_sent_event", NAME, what, commit));
+    end else begin
+      longint pulse = kchar_pulse_q.pop_front();
+      `NBK_CHECK(pulse == commit || pulse == commit - 1, $sformatf(
+                 "%s kchar_sent_event in cycle %0d for %s committed at edge %0d", NAME, pulse, what,
+                 commit));
+    end
+  endtask
+
+  // Loopback and PRBS characters
+  task automatic take_test_char(decode_t result, sent_t sent);
+    string what = char_name(result.k, result.byte_value);
+    if (pred_mode == NBK_PORT_MODE_PRBS) begin
+      if (mode_chars % 16 == 0) begin
+        `NBK_CHECK(result.k && result.byte_value == NBK_K_IDLE, $sformatf(
+                   "%s sends %s at edge %0d as PRBS character %0d, expected IDLE", NAME, what,
+                   sent.commit, mode_chars));
+      end else if (result.k) begin
+        `NBK_ERROR($sformatf("%s sends %s at edge %0d as PRBS character %0d", NAME, what,
+                             sent.commit, mode_chars));
+      end else if (!prbs_started) begin
+        // The start state 7F is either the seven bits before the first or the first seven
+        bit [6:0] state = 7'h7F;
+        bit [7:0] after_state = prbs_char_after(state);
+        `NBK_CHECK(result.byte_value == after_state || result.byte_value == 8'hFE, $sformatf(
+                   "%s first PRBS character %02h at edge %0d, expected %02h or FE from state 7F",
+                   NAME, result.byte_value, sent.commit, after_state));
+        prbs_started = 1;
+        prbs_state = result.byte_value[6:0];
+        stat_prbs_chars++;
+      end else begin
+        bit [7:0] wanted = prbs_char_after(prbs_state);
+        `NBK_CHECK(result.byte_value == wanted, $sformatf(
+                   "%s PRBS character %0d is %02h at edge %0d, the sequence gives %02h", NAME,
+                   mode_chars, result.byte_value, sent.commit, wanted));
+        prbs_state = result.byte_value[6:0];
+        stat_prbs_chars++;
+      end
+      mode_chars++;
+    end else begin
+      loop_sent.push_back(sent);
+    end
+    check_kchar_pulse(result, sent.commit);
+
+    // Characters of a test mode count toward the flow-control refresh
+    since_fc++;
+  endtask
+
   function automatic void reset_model();
     packet_q.delete();
     packet_active = 0;
@@ -327,6 +405,11 @@ module nbk_link_txmon #(
     last_fc_decision = -1;
     last_resend = -10;
     handshake_kind = 0;
+    mode_now = NBK_PORT_MODE_NORMAL;
+    mode_chars = 0;
+    prbs_started = 0;
+    drop_wait = 0;
+    refresh_after_test = 0;
     probe_pulse_q.delete();
     probe_time_q.delete();
     sent_pulse_q.delete();
@@ -374,14 +457,11 @@ module nbk_link_txmon #(
       return;
     end
     if (rst_last) begin
-      // First boundary after reset: commit at the next edge
-      first_commit = now_cycle + 1;
-      if (grid_valid && grid_phase != 2'(first_commit % NBK_CLOCKS_PER_BIT)) begin
-        $display("%s: bit grid phase moves from %0d to %0d", NAME, grid_phase,
-                 first_commit % NBK_CLOCKS_PER_BIT);
-      end
-      grid_phase = 2'(first_commit % NBK_CLOCKS_PER_BIT);
-      grid_valid = 1;
+      // The first character is found from its first 1. Its edge sets the bit
+      // grid after the first reset, and every later one must keep it.
+      release_edge = now_cycle + 1;
+      first_commit = -1;
+      first_late_reported = 0;
       in_reset = 0;
       reset_model();
     end
@@ -420,6 +500,50 @@ module nbk_link_txmon #(
       void'(kchar_pulse_q.pop_front());
     end
 
+    // First character after reset: an IDLE of negative disparity, 0011111010,
+    // so link_tx rises at its third bit
+    if (first_commit < 0 && link_tx === 1'b1) begin
+      first_commit = now_cycle - 2 * NBK_CLOCKS_PER_BIT;
+      first_commit_res = res_time - 16'(2 * NBK_CLOCKS_PER_BIT);
+      if (!grid_valid) begin
+        grid_phase = 2'(first_commit);
+        grid_res_phase = 2'(first_commit_res);
+        grid_valid = 1;
+      end
+      `NBK_CHECK(2'(now_cycle) == grid_phase, $sformatf(
+                 "%s first character after the reset released at edge %0d starts at edge %0d, off the bit grid (phase %0d)",
+                 NAME, release_edge, first_commit, grid_phase));
+      `NBK_CHECK(first_commit >= release_edge, $sformatf(
+                 "%s link_tx rises in cycle %0d, too early for an IDLE after the release at edge %0d",
+                 NAME, now_cycle, release_edge));
+      char_bits = 0;
+      cell_value = 0;
+      pred_commit = first_commit;
+      pred_decision = first_commit - 1;
+      pred_res = res_time - 16'(2 * NBK_CLOCKS_PER_BIT);
+      pred_late.k = 1;
+      pred_late.value = NBK_K_IDLE;
+      pred_early = pred_late;
+      pred_ok = 0;
+      pred_rd = 0;
+      pred_mode = NBK_PORT_MODE_NORMAL;
+      handshake_kind = 0;
+    end
+    if (first_commit < 0) begin
+      if (!first_late_reported && now_cycle > release_edge + NBK_CLOCKS_PER_CHAR + 8) begin
+        `NBK_ERROR($sformatf("%s sends no IDLE within a character of the release at edge %0d", NAME,
+                             release_edge));
+        first_late_reported = 1;
+      end
+      if ((s_sync_valid && s_sync_ready) || (s_trig_valid && s_trig_ready) ||
+          (s_reply_valid && s_reply_ready) || (s_probe_valid && s_probe_ready) ||
+          (s_probe_all_valid && s_probe_all_ready) || (s_pkt_valid && s_pkt_ready)) begin
+        `NBK_ERROR($sformatf("%s takes a request in cycle %0d, before its first character", NAME,
+                             now_cycle));
+      end
+      return;
+    end
+
     // Serializer: link_tx changes only on the bit grid
     offset = now_cycle - first_commit;
     if (offset >= 0) begin
@@ -440,8 +564,25 @@ module nbk_link_txmon #(
     if (s_reply_valid && s_reply_ready) taken = taken != 0 ? -1 : NBK_K_PROBE_REPLY;
     if (s_probe_valid && s_probe_ready) taken = taken != 0 ? -1 : NBK_K_PROBE;
     if (s_probe_all_valid && s_probe_all_ready) taken = taken != 0 ? -1 : NBK_K_PROBE_ALL;
-    `NBK_CHECK(taken >= 0, $sformatf("%s two K-group requests taken in cycle %0d", NAME, now_cycle));
-    if (taken != 0 && (offset + 1) % NBK_CLOCKS_PER_CHAR != 0) begin
+    `NBK_CHECK(taken >= 0 || mode_now != NBK_PORT_MODE_NORMAL || port_mode != NBK_PORT_MODE_NORMAL,
+               $sformatf("%s two K-group requests taken in cycle %0d", NAME, now_cycle));
+
+    // In a test mode K-group requests are dropped and packets wait
+    if (mode_now != NBK_PORT_MODE_NORMAL && port_mode != NBK_PORT_MODE_NORMAL) begin
+      `NBK_CHECK(!(s_pkt_valid && s_pkt_ready), $sformatf("%s takes a packet in test mode (cycle %0d)",
+                                                          NAME, now_cycle));
+      if ((s_sync_valid && !s_sync_ready) || (s_trig_valid && !s_trig_ready) ||
+          (s_reply_valid && !s_reply_ready) || (s_probe_valid && !s_probe_ready) ||
+          (s_probe_all_valid && !s_probe_all_ready)) begin
+        drop_wait++;
+        if (drop_wait == NBK_CLOCKS_PER_CHAR + 2) begin
+          `NBK_ERROR($sformatf("%s holds a K-group request in test mode for %0d cycles (cycle %0d)",
+                               NAME, drop_wait, now_cycle));
+        end
+      end else drop_wait = 0;
+    end else drop_wait = 0;
+    if (taken != 0 && (offset + 1) % NBK_CLOCKS_PER_CHAR != 0 && mode_now == NBK_PORT_MODE_NORMAL &&
+        port_mode == NBK_PORT_MODE_NORMAL) begin
       `NBK_ERROR($sformatf("%s K-group ready in cycle %0d, which is no decision cycle", NAME,
                            now_cycle));
     end
@@ -465,10 +606,34 @@ module nbk_link_txmon #(
         pred_arrival = s_reply_arrival;
         pred_id = s_reply_drift;
       end
-      pred_late = predict(now_cycle, 1);
-      pred_early = predict(now_cycle, 0);
-      pred_ok = pred_late == pred_early;
+      // A mode change takes effect at the first boundary outside a packet or group
+      if (port_mode != mode_now && !packet_active && fields_left == 0) begin
+        if (port_mode == NBK_PORT_MODE_NORMAL) refresh_after_test = 1;
+        mode_now = port_mode;
+        mode_chars = 0;
+        prbs_started = 0;
+      end
+      pred_mode = mode_now;
       pred_rd = tx_rd;
+      if (mode_now == NBK_PORT_MODE_NORMAL) begin
+        pred_late = predict(now_cycle, 1);
+        pred_early = predict(now_cycle, 0);
+        pred_ok = pred_late == pred_early;
+      end else begin
+        handshake_kind = 0;
+        pred_late.k = 1;
+        pred_late.value = NBK_K_IDLE;
+        pred_ok = 0;
+        if (mode_now == NBK_PORT_MODE_PRBS && mode_chars % 16 != 0 && prbs_started) begin
+          bit [6:0] state = prbs_state;
+          pred_late.k = 0;
+          pred_late.value = prbs_char_after(state);
+          pred_ok = 1;
+        end else if (mode_now == NBK_PORT_MODE_PRBS && mode_chars % 16 == 0) begin
+          pred_ok = 1;
+        end
+        pred_early = pred_late;
+      end
       if (pred_ok) begin
         bit rd_next;
         pred_code = encode(pred_late.k, pred_late.value, tx_rd, rd_next);
@@ -478,6 +643,7 @@ module nbk_link_txmon #(
 
     // xoff_wait in the middle of a character, inputs steady
     if (offset >= 0 && offset % NBK_CLOCKS_PER_CHAR == 20 && pred_ok &&
+        mode_now == NBK_PORT_MODE_NORMAL && port_mode == NBK_PORT_MODE_NORMAL &&
         far_hist[now_cycle%HISTORY] == far_hist[(now_cycle-3)%HISTORY] &&
         far_hist[now_cycle%HISTORY] == far_hist[(now_cycle-1)%HISTORY] &&
         far_hist[now_cycle%HISTORY] == far_hist[(now_cycle-2)%HISTORY] &&

@@ -21,3 +21,7 @@ $(eval $(call LINK_TEST,errors,15))
 $(eval $(call LINK_TEST,lock,16))
 $(eval $(call LINK_TEST,reset,17))
 $(eval $(call LINK_TEST,throughput,18))
+$(eval $(call LINK_TEST,prbs,19))
+$(eval $(call LINK_TEST,loopback,20))
+$(eval $(call LINK_TEST,grid,21))
+

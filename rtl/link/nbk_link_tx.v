@@ -424,7 +424,7 @@ module nbk_link_tx #(
         if (local_resend) begin
           fc_resend_reg <= 1'b1;
         end
-        if (boundary && mode_now == NBK_PORT_MODE_NORMAL && fc_count_reg != FC_REFRESH_LAST) begin
+        if (boundary && fc_count_reg != FC_REFRESH_LAST) begin
           fc_count_reg <= fc_count_reg + 7'd1;
         end
       end
