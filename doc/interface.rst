@@ -451,7 +451,8 @@ character the receiver decodes is retransmitted unchanged on the same port
 (packets and K-groups are not interpreted), and the port's packet and
 K-group paths are idle. In PRBS mode the transmitter sends the PRBS-7 sequence ``x^7 + x^6 + 1`` as
 data characters, 8 sequence bits per character with the earliest bit in bit
-7, starting from state 7F. Every 16th character is an IDLE for alignment,
+7, starting from state 7F. Each sequence bit is the feedback bit that the
+state produces and then shifts in, so the first data character is 02. Every 16th character is an IDLE for alignment,
 and the first character after entering the mode is one. The receiver seeds
 its checker from the first data character, reseeds after 4 or more wrong
 bits in one character, and counts every bit in error in ``PRBS_ERR``. A
