@@ -369,11 +369,11 @@ module nbk_link_txmon #(
         `NBK_ERROR($sformatf("%s sends %s at edge %0d as PRBS character %0d", NAME, what,
                              sent.commit, mode_chars));
       end else if (!prbs_started) begin
-        // The start state 7F is either the seven bits before the first or the first seven
+        // The start state 7F holds the seven bits before the first
         bit [6:0] state = 7'h7F;
         bit [7:0] after_state = prbs_char_after(state);
-        `NBK_CHECK(result.byte_value == after_state || result.byte_value == 8'hFE, $sformatf(
-                   "%s first PRBS character %02h at edge %0d, expected %02h or FE from state 7F",
+        `NBK_CHECK(result.byte_value == after_state, $sformatf(
+                   "%s first PRBS character %02h at edge %0d, expected %02h from state 7F",
                    NAME, result.byte_value, sent.commit, after_state));
         prbs_started = 1;
         prbs_state = result.byte_value[6:0];
