@@ -83,7 +83,10 @@ VERILATOR_SIM_FLAGS := --cc --exe --main --timing --assert --x-initial unique --
 ifdef COVERAGE
 BENCH_DIR := $(BUILD)/cov/bench
 TEST_DIR := $(BUILD)/cov/test
-VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+# Coverage keeps every vector whole, so a vector whose bits feed one another
+# (a priority chain, or one bit from each of four transmitters) is reported
+# as a loop that the normal build splits away
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT
 else
 BENCH_DIR := $(BUILD)/bench
 TEST_DIR := $(BUILD)/test

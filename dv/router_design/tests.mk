@@ -11,9 +11,6 @@ TEST_router_design_smoke_ARGS := +seed=1 +timeout=400000
 BENCHES += router_link
 BENCH_router_link_F := dv/router_design/router_link_tb.f
 BENCH_router_link_TOP := nbk_router_link_tb
-# tx_valid collects one bit from each transmitter and goes back into the
-# router as one vector, which coverage builds report as a false loop
-BENCH_router_link_FLAGS := -Wno-UNOPTFLAT
 
 TESTS += router_design_failover_link
 TEST_router_design_failover_link_BENCH := router_link
