@@ -5,8 +5,8 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
-25 are serious faults found in the design after the RTL was written, in the
-same form. "Not yet" means the covering test does not exist yet, and the
+27 are faults found in the design after the RTL was written, in the same
+form. "Not yet" means the covering test does not exist yet, and the
 README lists it.
 
 .. list-table::
@@ -242,3 +242,27 @@ README lists it.
        may come before the release reply, so the controller does not rely
        on reply-first after a failover. Both tests now expect these rules.
      - ``router_model_cex_3``, ``router_model_cex_6``.
+   * - 26
+     - A soft link reset restarted the transmitter's bit grid at its release,
+       so the grid moved by the reset's start modulo 4 cycles. The far
+       receiver, which stays locked, followed with picker moves that its
+       drift counter counted, and the link's delay as measured before the
+       reset was then off by up to three cycles until the next probe.
+     - medium
+     - The serializer starts a bit where the residence counter steps to 1
+       modulo 4. Only the chip reset clears that counter, so a soft link
+       reset and a mode change keep the grid. The first character after any
+       reset is an IDLE.
+     - ``link_design_reset_grid`` (a soft reset at each residue, inside a
+       packet and on an idle line, far drift unchanged), ``link_reset`` and
+       ``link_grid`` (the verifiers' link bench).
+   * - 27
+     - After a loopback or PRBS test mode the transmitter sent no XON or
+       XOFF until 127 more characters had passed, because characters of a
+       test mode did not count toward the refresh. A far end that had
+       changed its view of our state during the test kept it that long.
+     - low
+     - Characters of a test mode count toward the refresh, so a XON or XOFF
+       is the first character in normal mode after a test mode of 127
+       characters or more.
+     - ``link_prbs``, ``link_loopback``.
