@@ -88,7 +88,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| setup slack at 64 MHz before layout, slow corner | not negative | +5.41 ns | `make synth` |
+| setup slack at 64 MHz before layout, slow corner | not negative | +5.08 ns | `make synth` |
 | hold slack before layout, fast corner | not negative | -0.25 ns unrepaired, +0.002 ns after the flow's hold repair | `make synth` |
 | gate-level netlist at 8 channels, from X | outputs known after reset, clean idle links | passes | `make gl-sim` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
@@ -172,27 +172,29 @@ test or a weakness, with its reason.
   monitor also drops the character in progress at the old alignment, which
   the specification (Lock) says is still decoded. The monitor is the part to
   fix.
-- `tile_link_reset` passes on random initial states 1 to 5. A soft link
-  reset restarts the transmitter's bit grid at its release, so the grid can
-  move by the reset's start modulo 4 cycles, and a far receiver that stays
-  locked follows it with counted picker moves. This was reproduced in the
-  link testbench, not on the tile, and a transmitter that keeps its grid on
-  the residence counter avoids it there. That change is not in the RTL.
+- The first character after a chip reset or a soft link reset is always an
+  IDLE, so a K-group or a XON or XOFF that is due at that boundary waits one
+  character. Each soft link reset costs the far receiver 3 to 5 code or
+  disparity errors while the line is low, so two soft resets of one link
+  within one lock window (`LOCK_CFG.window` characters) can make the far
+  receiver lose lock at the reset values of `LOCK_CFG`.
 - A packet that a chip starts toward its parent after the parent's receiver
   has already lost lock is lost without a count on either chip, because
   neither can tell it from a delivered one. A packet cut on the line is
   counted in the parent's `ABORT`.
 - The transmitter chooses a packet's start-of-packet from the router's offer
   in the same cycle, a path from the router's queues through the 8b10b
-  encoder. `make synth` times it before layout only (+8.96 ns in the link
+  encoder. `make synth` times it before layout only (+8.95 ns in the link
   transmitter at the slow corner).
-- `link_errors` fails with seeds 2, 3 and 5 (its registered seed 15
-  passes). The link testbench's character generator stops with "cannot be
-  sent here (flip class 1)", so these runs end in the testbench, not in the
-  receiver.
-- The link unit testbench's transmitter model expects a soft link reset to
-  restart the bit grid at its release, and `link_reset` places the reset so
-  that the grid keeps its phase. No link test covers a reset that moves it.
+- The link testbench cannot see `PORT_TEST_TIME` run out at the link
+  unit's ports, so a test mode ending by itself is tested on the tile only
+  (`tile_modes_port_test`). Where the specification leaves a PRBS detail
+  open, the link testbench takes one reading: an IDLE carries no sequence
+  bits, a character with 4 or more wrong bits is counted and reseeds the
+  checker, K-characters do not advance the sequence, and PRBS is checked
+  only while the receiver is locked. Port modes are changed only while the
+  receiving side is quiet, so a mode change that cuts a packet is not
+  tested there.
 - After a relock or a soft link reset, one probe from the stale end
   (`DELAY.stale`) restores exact alignment only if the two directions of the
   link have equal delay at that probe, and a picker move between the PROBE's
@@ -250,8 +252,6 @@ test or a weakness, with its reason.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has at least
   one port to be forwarded on. The specification does not say whether a
   command over the hop limit with no forwarding port is counted.
-- Loopback and PRBS modes are tested only by the link designer's smoke test,
-  not by the link testbench.
 - The channel controller's only unit test was written with its RTL, so it is
   not an independent check.
 - An injection that fires while a channel still holds an earlier one
@@ -273,20 +273,20 @@ test or a weakness, with its reason.
 - Timing at 64 MHz is met before layout only, so it is not signed off.
   `make synth` times the 64-channel netlist on an ideal clock with the
   library's wire-load estimates, after `repair_design` has buffered it.
-  The figures below come from a run that already had the new channel
-  controller, merge tree, matcher flags and transmitter, but not the later
-  changes to the configuration unit (held commands), the timing unit (stale
-  delay), the link receiver (word aligner, picker restart) and the route
-  control (stranded failover); those have not been synthesized yet.
-  Setup has +5.41 ns at the slow corner and +9.48 ns at the fast corner (the
-  configuration unit, which missed by 15.2 ns in an earlier 8-channel run,
-  now has +8.87 ns). Hold fails only into the SRAM macros' data and address
-  inputs (-0.25 ns at the fast corner, -0.60 ns at the slow corner). These
-  need the delay cells that the flow's hold repair inserts after clock tree
-  synthesis. Run on the netlist, that repair closes both corners with about
-  200 cells. Each corner is timed on its own copy of the netlist, buffered
+  The figures below come from the current RTL with `SYNC_BASE` and the
+  transmitter's bit grid on the residence counter, but without the one-line
+  change that counts test-mode characters toward the flow-control refresh.
+  Setup has +5.08 ns at the slow corner (worst path from `adc_done` into the
+  error collector's counters) and +9.35 ns at the fast corner. The worst
+  slack per unit at the slow corner is +8.96 ns in the configuration unit,
+  +8.95 ns in the link transmitter and +11.27 ns in the timing unit. Hold
+  fails only into the SRAM macros' data and address inputs (-0.25 ns at the
+  fast corner, -0.60 ns at the slow corner). These need the delay cells that
+  the flow's hold repair inserts after clock tree synthesis. Run on the
+  netlist, that repair closes both corners (+0.002 ns fast with 186 cells,
+  +0.024 ns slow with 205 cells). Each corner is timed on its own copy of the netlist, buffered
   separately, so the two corners do not see exactly the same buffers.
-- The chip is about 397,000 cells (6.06 mm² with both SRAM macros), far
+- The chip is 395,760 cells (6.07 mm² with both SRAM macros), far
   past 40,000 and far more than the 1,760 by 900 µm die set for the whole
   chip in the flow configuration, so `make pnr` lays it out unit by unit.
   Only the hit buffer has been routed (0 router DRC violations), and its
