@@ -693,7 +693,10 @@ Hit buffer
 ~~~~~~~~~~
 
 The buffer holds 2,048 records of 64 bits in two single-port banks, and up to
-three more in its output stage. It takes one record per cycle. Free entries
+three more in its output stage. The matcher takes up to two records from the
+output stage ahead of their decision, so while nothing is decidable a chip
+holds at most 2,049 hits after the merge (2,044 in the banks, five outside).
+It takes one record per cycle. Free entries
 are counted in the banks only. When four or fewer entries are free, it takes no more
 hits: they are dropped, counted in ``BUF_DROPS`` and folded into a pending
 buffer run (first stamp, last stamp, count). Markers are always taken while

@@ -167,6 +167,13 @@ class nbk_tile_model;
   record_t seen_errors [MAX_CHIPS][$];
   int unknown_source = 0;
 
+  // Hit buffer: overflow is predicted only where a test switches it on, with
+  // buffer_slack cycles of other packets allowed ahead of a record's departure
+  bit buffer_checked = 0;
+  int buffer_slack = 5000;
+  int buf_drops [MAX_CHIPS];
+  int stale_records [MAX_CHIPS];
+
   function new(int chips);
     num_chips = chips;
     sync_guard = 3000;
@@ -201,6 +208,8 @@ class nbk_tile_model;
       ch_timeouts[k][c] = 0;
       ch_late_done[k][c] = 0;
     end
+    buf_drops[k] = 0;
+    stale_records[k] = 0;
   endfunction
 
   function void count_error(int k, int class_id, int source, int n = 1);
@@ -341,6 +350,8 @@ class nbk_tile_model;
     bit run;               // channel drop run, stamped with its first hit
     longint last_when;
     int count;
+    bit buffer_run;        // drop run of the hit buffer
+    bit stale;             // decided as matching no trigger at a fourth sync
   } hit_t;
 
   typedef struct {
@@ -379,6 +390,8 @@ class nbk_tile_model;
     h.run = 0;
     h.last_when = when;
     h.count = 0;
+    h.buffer_run = 0;
+    h.stale = 0;
     return h;
   endfunction
 
@@ -744,6 +757,194 @@ class nbk_tile_model;
     end
   endfunction
 
+  // -------------------------------------------------------------------
+  // Hit buffer and stale epochs
+  // -------------------------------------------------------------------
+
+  // A record taken by the hit buffer, with the cycles between which it can
+  // be written, taken by the matcher and moved out of the banks
+  typedef struct {
+    hit_t hit;
+    int entries;
+    bit sent;
+    longint arrive_lo;
+    longint arrive_hi;
+    longint decide_lo;
+    longint decide_hi;
+    longint leave_lo;
+    longint leave_hi;
+  } buffered_t;
+
+  function bit in_trigger_window(int k, hit_t h, ref trig_state_t ts [$]);
+    int pre = int'(regs[k][NBK_REG_PRE][12:0]);
+    int post = int'(regs[k][NBK_REG_POST][15:0]);
+    foreach (ts[j])
+      if (ts[j].accepted && h.when >= ts[j].moment - pre && h.when <= ts[j].moment + post)
+        return 1;
+    return 0;
+  endfunction
+
+  // The matcher takes one record a cycle once it is decidable, and a record
+  // that leaves the chip holds up the next by the path's packet time. The
+  // output stage holds three records and the matcher two more ahead of their
+  // decision, and we take both to refill as soon as a record is in the banks.
+  static const int HELD_OUTSIDE = NBK_BUFFER_OUTPUT_STAGE + 2;
+
+  function void buffer_add(int k, int readout, hit_t h, longint lo, longint hi,
+                           ref trig_state_t ts [$], ref buffered_t held [$]);
+    buffered_t b;
+    int n = held.size();
+    longint decidable = lo;
+    longint cost;
+    if (readout != NBK_READOUT_STREAM)
+      decidable = (h.run ? h.last_when : h.when) + longint'(regs[k][NBK_REG_LATENCY][13:0]) +
+                  longint'(regs[k][NBK_REG_PRE][12:0]) + NBK_G_CYCLES + 1;
+    b.hit = h;
+    b.entries = h.run ? 1 : h.samples;
+    b.sent = readout != NBK_READOUT_TRIGGERED || (!h.run && in_trigger_window(k, h, ts));
+    b.arrive_lo = lo;
+    b.arrive_hi = hi;
+    b.decide_lo = (decidable > lo) ? decidable : lo;
+    b.decide_hi = b.decide_lo + 16 + (hi - lo) + buffer_slack;
+    if (n > 0) begin
+      cost = held[n - 1].sent ? longint'(400 * (depth[k] + 1) * held[n - 1].entries) : 2;
+      if (held[n - 1].decide_lo + 1 > b.decide_lo) b.decide_lo = held[n - 1].decide_lo + 1;
+      if (held[n - 1].decide_hi + cost > b.decide_hi) b.decide_hi = held[n - 1].decide_hi + cost;
+    end
+    if (n < HELD_OUTSIDE) begin
+      b.leave_lo = lo;
+      b.leave_hi = hi + 4;
+    end else begin
+      b.leave_lo = (held[n - HELD_OUTSIDE].decide_lo > lo) ? held[n - HELD_OUTSIDE].decide_lo : lo;
+      b.leave_hi = ((held[n - HELD_OUTSIDE].decide_hi > hi) ? held[n - HELD_OUTSIDE].decide_hi : hi) + 4;
+    end
+    held.push_back(b);
+  endfunction
+
+  // Records of chip k through the hit buffer in merge order: full-buffer drops
+  // folded into buffer runs, then the records a fourth sync makes stale
+  function void buffer_stage(int k, int readout, ref trig_state_t ts [$], ref hit_t hits [$]);
+    int horizon = int'(regs[k][NBK_REG_HORIZON][15:0]);
+    int run_room = int'(regs[k][NBK_REG_RUN_ROOM][10:0]);
+    int limit = NBK_BUFFER_DEPTH - NBK_BUFFER_RESERVED;
+    buffered_t held [$];
+    hit_t order [$];
+    hit_t run;
+    bit run_open = 0;
+    longint run_lo = 0;
+    longint run_hi = 0;
+
+    order = hits;
+    order.sort(x) with (x.when * 128 + (x.run ? 0 : 1 + x.channel));
+
+    foreach (order[i]) begin
+      automatic hit_t h = order[i];
+      automatic longint lo = h.when + horizon + 1;
+      automatic longint hi;
+      automatic int occupied_min = 0;
+      automatic int occupied_max = 0;
+      automatic bit known;
+      automatic int s = sync_at(k, h.when, known);
+
+      // Written into the buffer once released by the merge
+      if (s >= 0 && s + 1 < syncs.size() && syncs[s + 1].commit + horizon < lo)
+        lo = syncs[s + 1].commit + horizon;
+      if (h.written > lo) lo = h.written;
+      hi = ((h.written_max > lo) ? h.written_max : lo) + fifo_slack + 16;
+
+      if (run_open) begin
+        if (hi < run_lo) begin
+          if (h.run) begin
+            fail($sformatf("model: chip %0d channel drop run at cycle %0d joins a buffer run, not modelled",
+                           k, h.when));
+            continue;
+          end
+          run.count++;
+          run.last_when = h.when;
+          buf_drops[k]++;
+          count_error(k, NBK_ERR_BUFFER_DROP, 0);
+          if (run.count > 2 ** NBK_RUN_COUNT_W - 1 ||
+              run.last_when - run.when > 2 ** NBK_RUN_SPAN_W - 1)
+            fail($sformatf("model: chip %0d buffer run from cycle %0d saturates, not modelled", k,
+                           run.when));
+          continue;
+        end
+        if (lo <= run_hi + 2) begin
+          fail($sformatf("model: chip %0d record at cycle %0d arrives while its buffer run may be written (%0d to %0d)",
+                         k, h.when, run_lo, run_hi));
+          continue;
+        end
+        buffer_add(k, readout, run, run_lo, run_hi, ts, held);
+        run_open = 0;
+      end
+
+      foreach (held[j]) begin
+        if (held[j].leave_lo > hi) occupied_min += held[j].entries;
+        if (held[j].leave_hi >= lo) occupied_max += held[j].entries;
+      end
+      if (!buffer_checked || occupied_max < limit) begin
+        buffer_add(k, readout, h, lo, hi, ts, held);
+      end else if (occupied_min >= limit && !h.run && run_room > NBK_BUFFER_RESERVED) begin
+        // The run is written once RUN_ROOM entries are free; entries leave
+        // the banks in order, so that is when the last one too many has left
+        automatic int present = 0;
+        automatic int last = held.size() - 1;
+        while (last >= 0 && present + held[last].entries <= NBK_BUFFER_DEPTH - run_room) begin
+          present += held[last].entries;
+          last--;
+        end
+        run = h;
+        run.run = 1;
+        run.buffer_run = 1;
+        run.samples = 0;
+        run.count = 1;
+        run.last_when = h.when;
+        run_lo = held[last].leave_lo + 1;
+        run_hi = held[last].leave_hi + 4;
+        if (run_lo < lo) run_lo = lo;
+        if (run_hi < hi) run_hi = hi;
+        run.written = run_lo;
+        run.written_max = run_hi;
+        run_open = 1;
+        buf_drops[k]++;
+        count_error(k, NBK_ERR_BUFFER_DROP, 0);
+        for (int i = window_first_sync; i < syncs.size(); i++)
+          if (syncs[i].commit + horizon + 16 >= lo && syncs[i].commit <= run_hi + sync_guard)
+            fail($sformatf("model: chip %0d sync marker near the buffer run from cycle %0d, not modelled",
+                           k, h.when));
+      end else begin
+        fail($sformatf("model: chip %0d buffer state for the record at cycle %0d not decidable (%0d to %0d entries used)",
+                       k, h.when, occupied_min, occupied_max));
+      end
+    end
+    if (run_open) buffer_add(k, readout, run, run_lo, run_hi, ts, held);
+
+    // At a fourth sync with three sync markers unread, the undecided records
+    // of the oldest epoch are decided as matching no trigger
+    if (readout != NBK_READOUT_STREAM && first_sync[k] >= 0)
+      for (int i = window_first_sync; i < syncs.size(); i++)
+        foreach (held[j]) begin
+          automatic bit known;
+          automatic int s = sync_at(k, held[j].hit.when, known);
+          if (s != i - 4 || s < first_sync[k] || held[j].hit.stale) continue;
+          if (held[j].decide_hi < syncs[i].commit) continue;
+          if (held[j].decide_lo <= syncs[i].commit + sync_guard)
+            fail($sformatf("model: chip %0d record at cycle %0d may be decided before or after the sync at cycle %0d",
+                           k, held[j].hit.when, syncs[i].commit));
+          else if (held[j].hit.run)
+            fail($sformatf("model: chip %0d drop run at cycle %0d in a stale epoch, not modelled", k,
+                           held[j].hit.when));
+          else begin
+            held[j].hit.stale = 1;
+            stale_records[k] += held[j].entries;
+            count_error(k, NBK_ERR_STALE_EPOCH, 0, held[j].entries);
+          end
+        end
+
+    hits.delete();
+    foreach (held[j]) hits.push_back(held[j].hit);
+  endfunction
+
   // Expected records of chip k, in the chip's output order
   function void predict(int k, ref record_t expected [$], ref record_t summaries [$]);
     hit_t hits [$];
@@ -754,6 +955,7 @@ class nbk_tile_model;
 
     predict_hits(k, hits);
     if (readout != NBK_READOUT_STREAM) predict_triggers(k, ts);
+    buffer_stage(k, readout, ts, hits);
 
     foreach (hits[i]) begin
       automatic int match = -1;
@@ -769,6 +971,7 @@ class nbk_tile_model;
           automatic logic [40:0] payload = '0;
           payload[NBK_RUN_FIRST_HI-8:NBK_RUN_FIRST_LO-8] = hits[i].stamp[23:0];
           payload[NBK_RUN_COUNT_HI-8:NBK_RUN_COUNT_LO-8] = 10'(hits[i].count);
+          payload[NBK_RUN_BUFFER-8] = hits[i].buffer_run;
           r.kind = NBK_KIND_CTRL;
           r.bits = control_packet(k, NBK_SUB_DROP_RUN, payload);
           r.epoch = hits[i].epoch;
@@ -781,7 +984,7 @@ class nbk_tile_model;
         continue;
       end
       foreach (ts[j]) begin
-        if (ts[j].accepted && hits[i].when >= ts[j].moment - pre &&
+        if (ts[j].accepted && !hits[i].stale && hits[i].when >= ts[j].moment - pre &&
             hits[i].when <= ts[j].moment + post) begin
           match_count++;
           if (match < 0) match = j;
