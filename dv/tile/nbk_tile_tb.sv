@@ -214,6 +214,8 @@ module nbk_tile_tb #(
   string test_name = "tile_bootstrap_regs";
   int ctl_packets_at_clear = 0;
   int ctl_received_at_clear = 0;
+  int replies_received = 0;
+  int commands_sent = 0;
 
   initial begin
     forever begin
@@ -221,9 +223,10 @@ module nbk_tile_tb #(
       while (u_ctl.rx_q.size() > 0) begin
         automatic rx_packet_t p = u_ctl.rx_q.pop_front();
         if (p.crc_ok && p.kind == NBK_KIND_CTRL &&
-            p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY)
+            p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY) begin
           replies.push_back(p);
-        else if (model != null)
+          replies_received++;
+        end else if (model != null)
           model.observe(p);
         else if (!p.crc_ok)
           fail($sformatf("bad packet at the controller: %s", packet_str(p.kind, p.bits)));
@@ -254,6 +257,7 @@ module nbk_tile_tb #(
     longint started;
     int open = commands.size();
     replies.delete();
+    commands_sent += commands.size();
     foreach (commands[i]) begin
       commands[i].ok = 0;
       commands[i].sent_when = now_edge();
@@ -460,7 +464,8 @@ module nbk_tile_tb #(
     end
   endfunction
 
-  // Probed delay plus drift is the line's delay, on every chip's upstream port
+  // Probed delay plus drift is the line's delay, on every chip's upstream port,
+  // and a probed port is not stale
   function automatic void check_delays(ref command_t commands [$]);
     foreach (commands[i]) begin
       automatic int k = commands[i].k;
@@ -477,7 +482,7 @@ module nbk_tile_tb #(
             $sformatf("chip %0d: DELAY or DRIFT read replied the error bit", k));
       drift = commands[i + 1].value;
       effective = int'($signed(delay[15:0])) + int'($signed(drift[7:0]));
-      check(delay[17] && !delay[16] && effective == line_cycles[down_line_of(k)] + 1,
+      check(delay[17] && !delay[16] && !delay[18] && effective == line_cycles[down_line_of(k)] + 1,
             $sformatf("chip %0d port %0d: DELAY %08h DRIFT %0d, expected effective delay %0d on %s",
                       k, up_port[k], delay, $signed(drift[7:0]), line_cycles[down_line_of(k)] + 1,
                       path_of(k)));
@@ -804,6 +809,8 @@ module nbk_tile_tb #(
       "tile_repick_relock": test_repick_relock();
       "tile_hop_loop": test_hop_loop();
       "tile_long_route": test_long_route();
+      "tile_route_hold_commands": test_route_hold_commands();
+      "tile_route_stale_probe": test_route_stale_probe();
       default:
         if (has_prefix(test_name, "tile_time_")) run_time_test(test_name);
         else if (has_prefix(test_name, "tile_buffer_")) run_buffer_test(test_name);

@@ -1,4 +1,4 @@
-// Route change, failover, relock and long-route tile tests, included in the tile testbench module
+// Route, hold, failover, relock, stale-delay and hop-limit tile tests, included in the tile testbench module
 
 // The chip at row 1, column 1 is moved between its breadth-first parent above
 // it and the chip to its west. Every bench has at least two rows and columns.
@@ -704,16 +704,390 @@ task automatic test_repick_relock();
 endtask
 
 // -------------------------------------------------------------------
+// Commands to a held chip
+// -------------------------------------------------------------------
+
+typedef struct {
+  int k;
+  bit write;
+  logic [7:0] addr;
+  logic [31:0] data;
+  bit executed;
+  logic [31:0] reply;
+} held_command_t;
+
+function automatic held_command_t held_cmd(int k, bit write, logic [7:0] addr, logic [31:0] data,
+                                           bit executed, logic [31:0] reply);
+  held_command_t h;
+  h.k = k;
+  h.write = write;
+  h.addr = addr;
+  h.data = data;
+  h.executed = executed;
+  h.reply = reply;
+  return h;
+endfunction
+
+function automatic bit is_reply_to(rx_packet_t p, held_command_t h);
+  return p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[h.k] &&
+         p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == h.addr;
+endfunction
+
+function automatic bit is_reply_packet(rx_packet_t p);
+  return p.crc_ok && p.kind == NBK_KIND_CTRL &&
+         p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY;
+endfunction
+
+// The chip is held by a ROUTE write while every chip streams. Eight commands
+// follow for it, mixed with commands for the other chips, then the releasing
+// write: the first four held commands are executed and the rest refused.
+// Every command reaches the held chip on its old path only, because the new
+// parent opens its command mask after the release. Opened before, the
+// release's copy through the new parent could arrive once CMD_ENABLE has moved
+// and be executed a second time.
+task automatic test_route_hold_commands();
+  int c = ROUTE_CHIP;
+  int old_parent;
+  int old_port;
+  int new_parent;
+  int new_up = NBK_PORT_WEST;
+  int old_up;
+  int members [$];
+  int refused = 0;
+  int checked;
+  int old_line_sops;
+  longint first;
+  longint hold_reply_when;
+  longint started;
+  logic [31:0] refused_before;
+  logic [31:0] pkt_out_before;
+  logic [31:0] value;
+  logic [31:0] scratch_value = 32'h5A5A_0001;
+  logic [31:0] trim_value;
+  held_command_t sent [$];
+  held_command_t expected_held [$];
+  held_command_t releasing;
+  rx_packet_t got [CHIPS][$];
+  int expected_count [CHIPS];
+  bring_up();
+  old_parent = parent[c];
+  old_port = parent_port[c];
+  old_up = up_port[c];
+  new_parent = neighbour(c, new_up);
+  trim_value = model.regs[c][NBK_REG_TRIM_BASE];
+  check(MON_CHIP == old_parent && MON_PORT == old_port,
+        "hold commands: the bench monitor does not listen on the old upstream line");
+  read_reg(c, NBK_REG_HOLD_REFUSED, refused_before);
+  write_reg(new_parent, NBK_REG_ROUTE, model.regs[new_parent][NBK_REG_ROUTE] &
+            ~(32'b1 << ((new_up + 2) % 4)));
+
+  model.start_window();
+  sync_tile();
+  first = now_edge() + 200;
+  random_hits(24, first, 20000);
+  void'(subtree_of(c, members));
+  foreach (members[i])
+    for (int ch = 0; ch < NCH; ch++)
+      for (int n = 0; n < 3; n++)
+        disc_pulse(members[i], ch, first + 3000 + n * 2500 + ch * 20 + i * 7, random_offset());
+  wait_cycles(4000);
+  read_port_counter(c, old_up, NBK_PREG_PKT_OUT, pkt_out_before);
+  check(u_mon.sops_received > 0 && u_route_west.sops_received == 0,
+        "hold commands: no traffic on the old upstream line, or some on the new one, before the hold");
+
+  route_write(c, 32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100, old_up, "hold commands");
+  hold_reply_when = now_edge();
+  old_line_sops = u_mon.sops_received;
+
+  // Held: the first four are executed, among them a ROUTE write with hold 1
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_SCRATCH, scratch_value, 1, scratch_value));
+  expected_held.push_back(held_cmd(c, 0, NBK_REG_SCRATCH, 0, 1, scratch_value));
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_ROUTE, 32'h100 | (32'b1 << old_up), 1,
+                                   32'h100 | (32'b1 << old_up) | (32'(old_up) << 12) | (32'b1 << 14)));
+  expected_held.push_back(held_cmd(c, 0, NBK_REG_TRIM_BASE, 0, 1, trim_value));
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_ACTION, 32'h10, 0, 0));
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_SCRATCH, 32'hDEAD_0002, 0, 0));
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_TRIM_BASE, 32'h7654_3210, 0, 0));
+  expected_held.push_back(held_cmd(c, 0, NBK_REG_HOLD_REFUSED, 0, 0, 0));
+  releasing = held_cmd(c, 1, NBK_REG_ROUTE, 32'b1 << new_up, 1,
+                     (32'b1 << new_up) | (32'(old_up) << 12) | (32'b1 << 14));
+
+  // Commands for the other chips in between, the old parent's among them
+  foreach (expected_held[i]) begin
+    sent.push_back(expected_held[i]);
+    if (!expected_held[i].executed) refused++;
+    case (i)
+      1: sent.push_back(held_cmd(old_parent, 1, NBK_REG_SCRATCH, 32'h0BAD_0001, 1, 32'h0BAD_0001));
+      3: sent.push_back(held_cmd(new_parent, 0, NBK_REG_SCRATCH, 0, 1,
+                                 model.regs[new_parent][NBK_REG_SCRATCH]));
+      5: sent.push_back(held_cmd(ROOT, 0, NBK_REG_ROUTE, 0, 1,
+                                 (32'b1 << up_port[ROOT]) | (32'(up_port[ROOT]) << 12) | (32'b1 << 14)));
+      6: sent.push_back(held_cmd(old_parent, 0, NBK_REG_SCRATCH, 0, 1, 32'h0BAD_0001));
+      default: ;
+    endcase
+  end
+  sent.push_back(releasing);
+  replies.delete();
+  foreach (expected_count[k]) expected_count[k] = 0;
+  foreach (sent[i]) begin
+    if (sent[i].executed) expected_count[sent[i].k]++;
+    u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[sent[i].k], sent[i].write,
+                                                  sent[i].addr, sent[i].data));
+  end
+  commands_sent += sent.size();
+
+  // Replies by chip, in arrival order, until all are in and a while after
+  started = now_edge();
+  begin
+    automatic bit waiting = 1;
+    while (waiting && now_edge() - started < 30000 + 2000 * sent.size()) begin
+      @(posedge clk);
+      while (replies.size() > 0) begin
+        automatic rx_packet_t p = replies.pop_front();
+        automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
+        if (k < 0) fail($sformatf("hold commands: reply from an unknown chip %s",
+                                  packet_str(p.kind, p.bits)));
+        else got[k].push_back(p);
+      end
+      waiting = 0;
+      foreach (expected_count[k]) if (got[k].size() < expected_count[k]) waiting = 1;
+    end
+  end
+  wait_cycles(3000);
+  while (replies.size() > 0) begin
+    automatic rx_packet_t p = replies.pop_front();
+    automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
+    if (k >= 0) got[k].push_back(p);
+  end
+  move_chip(c, new_up);
+
+  // Every chip's replies in its command order, once each, with the model's values
+  for (int k = 0; k < CHIPS; k++) begin
+    held_command_t order [$];
+    if (k == c) begin
+      order.push_back(releasing);
+      foreach (expected_held[i]) if (expected_held[i].executed) order.push_back(expected_held[i]);
+    end else begin
+      foreach (sent[i]) if (sent[i].k == k && sent[i].executed) order.push_back(sent[i]);
+    end
+    check(got[k].size() == order.size(),
+          $sformatf("hold commands: chip %0d sent %0d replies, expected %0d", k, got[k].size(),
+                    order.size()));
+    foreach (got[k][i]) begin
+      automatic rx_packet_t p = got[k][i];
+      if (i >= order.size()) begin
+        fail($sformatf("hold commands: chip %0d extra reply %s", k, packet_str(p.kind, p.bits)));
+        continue;
+      end
+      check(is_reply_to(p, order[i]) && !p.bits[NBK_REPLY_ERROR] &&
+            p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] == order[i].reply &&
+            p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[k]),
+            $sformatf("hold commands: chip %0d reply %0d is %s, expected %s %02h with %08h at hop %0d",
+                      k, i, packet_str(p.kind, p.bits), order[i].write ? "write" : "read",
+                      order[i].addr, order[i].reply, depth[k]));
+    end
+  end
+
+  // Nothing after the hold reply on the old line, the releasing reply first on the new one
+  check(u_mon.sops_received == old_line_sops,
+        $sformatf("hold commands: %0d packets on the old upstream line after the hold reply",
+                  u_mon.sops_received - old_line_sops));
+  check(u_route_west.rx_q.size() > 0 && is_reply_packet(u_route_west.rx_q[0]) &&
+        is_reply_to(u_route_west.rx_q[0], releasing) &&
+        u_route_west.rx_q[0].bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] == releasing.reply,
+        $sformatf("hold commands: the first packet on the new upstream line is not the releasing reply: %s",
+                  u_route_west.rx_q.size() > 0 ?
+                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
+
+  // Executed writes in the model, then the new parent's command mask
+  foreach (expected_held[i])
+    if (expected_held[i].executed && expected_held[i].write)
+      model.note_write(c, expected_held[i].addr, expected_held[i].data);
+  model.note_write(c, NBK_REG_ROUTE, releasing.data);
+  model.regs[c][NBK_REG_CMD_ENABLE] = 32'b1 << new_up;
+  foreach (sent[i])
+    if (sent[i].k != c && sent[i].write) model.note_write(sent[i].k, sent[i].addr, sent[i].data);
+  write_reg(new_parent, NBK_REG_COMMAND_MASK,
+            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << ((new_up + 2) % 4)));
+  write_reg(old_parent, NBK_REG_COMMAND_MASK,
+            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+
+  // Refused writes changed nothing and cleared no counter
+  expect_reg(c, NBK_REG_HOLD_REFUSED, refused_before + 32'(refused));
+  expect_reg(c, NBK_REG_SCRATCH, scratch_value);
+  expect_reg(c, NBK_REG_TRIM_BASE, trim_value);
+  expect_reg(c, NBK_REG_CMD_ENABLE, 32'b1 << new_up);
+  expect_reg(c, NBK_REG_ROUTE, (32'b1 << new_up) | (32'(new_up) << 12) | (32'b1 << 14));
+  expect_reg(c, NBK_REG_STATUS, 32'h0, 32'h40);
+  read_port_counter(c, old_up, NBK_PREG_PKT_OUT, value);
+  check(pkt_out_before > 0 && value > pkt_out_before,
+        $sformatf("hold commands: PKT_OUT of the old upstream port reads %0d, %0d before the hold",
+                  value, pkt_out_before));
+
+  // The streams of every chip: nothing lost, duplicated or reordered
+  wait_cycles(16000);
+  drain(20000);
+  checked = compare_all("hold commands");
+  check(checked >= CHIPS * 20, $sformatf("hold commands: only %0d records checked", checked));
+  no_error_reports("hold commands");
+  expect_clean_ports("hold commands");
+  $display("hold commands: chip %0d held at %0d, %0d commands refused, %0d packets on the new line",
+           c, hold_reply_when, refused, u_route_west.packets_received);
+endtask
+
+// -------------------------------------------------------------------
+// Stale delay on the controller's link
+// -------------------------------------------------------------------
+
+// Root's DELAY and DRIFT on the controller's port
+task automatic read_root_delay(output logic [31:0] delay, output int drift);
+  logic [31:0] raw;
+  read_reg(ROOT, port_reg(CTL_PORT, NBK_PREG_DELAY), delay);
+  read_reg(ROOT, port_reg(CTL_PORT, NBK_PREG_DRIFT), raw);
+  drift = int'($signed(raw[7:0]));
+endtask
+
+// Moves the controller's link by `step` cycles both ways, one cycle at a time
+task automatic step_controller_link(int step);
+  int cycles [$];
+  int phase [$];
+  foreach (link_a[i]) begin
+    cycles.push_back(line_cycles[link_a[i]] + ((i == 0) ? step : 0));
+    phase.push_back((i == 0) ? random_phase() : line_phase[link_a[i]]);
+  end
+  step_links_to(cycles, phase);
+endtask
+
+// Phase 1: the line into the root dies and the link grows by two cycles both
+// ways meanwhile. The controller's receiver follows, the root relocks without
+// counting, and one probe from the root (far end not stale) restores it.
+// Phase 2: the line into the controller dies and the link shrinks back. The
+// root follows, the controller is stale, the root's probe leaves its DELAY
+// alone, and one probe from the controller restores the controller's delay.
+task automatic test_route_stale_probe();
+  int step;
+  int drift;
+  int drift_before;
+  int ctl_delay;
+  int ctl_offset;
+  int lock_before;
+  int value;
+  bit asym;
+  bit ok;
+  bit flushed;
+  logic [31:0] delay;
+  logic [31:0] delay_before;
+  record_t markers [$];
+  bring_up();
+  check(link_a[0] == LINE_CTL_DOWN && link_b[0] == LINE_CTL_UP,
+        "stale probe: the first link pair is not the controller's");
+
+  // The controller's own delay on a fresh link gives its offset from the line
+  u_ctl.probe(ctl_delay, asym, ok);
+  check(ok && !asym && !u_ctl.stale, $sformatf("stale probe: controller probe ok %0d asym %0d stale %0d",
+                                               ok, asym, u_ctl.stale));
+  ctl_offset = ctl_delay + u_ctl.drift - line_cycles[LINE_CTL_UP];
+  read_root_delay(delay_before, drift_before);
+  check(delay_before[17] && !delay_before[18],
+        $sformatf("stale probe: root DELAY %08h before the relock", delay_before));
+
+  // Phase 1
+  step = (line_cycles[LINE_CTL_DOWN] > 6) ? -2 : 2;
+  read_port_counter(ROOT, CTL_PORT, NBK_PREG_LOCK_LOSS, lock_before);
+  lock_before = lock_before + 1;
+  model.start_window();
+  line_cut[LINE_CTL_DOWN] = 1;
+  wait_cycles(1000);
+  step_controller_link(step);
+  wait_cycles(1500);
+  line_cut[LINE_CTL_DOWN] = 0;
+  wait_failover_report(ROOT, CTL_PORT, 20000, "stale probe");
+  wait_flush_marker(ROOT, CTL_PORT, CTL_PORT, 20000, "stale probe", flushed);
+  check(flushed, "stale probe: no flush marker from the root");
+  route_write(ROOT, 32'b1 << CTL_PORT, CTL_PORT, "stale probe release");
+  take_flush_markers(ROOT, markers);
+  allow_reports(ROOT, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_FAILOVER, NBK_ERR_PACKET_ABORT});
+  only_allowed_reports("stale probe, relock");
+  read_port_counter(ROOT, CTL_PORT, NBK_PREG_LOCK_LOSS, value);
+  check(value == lock_before, $sformatf("stale probe: root LOCK_LOSS reads %0d, expected %0d", value,
+                                        lock_before));
+  check(!u_ctl.stale, "stale probe: the controller went stale with its line intact");
+
+  read_root_delay(delay, drift);
+  check(delay[18] && delay[17] && drift == drift_before,
+        $sformatf("stale probe: root DELAY %08h DRIFT %0d after the relock, expected stale, valid and DRIFT %0d",
+                  delay, drift, drift_before));
+  write_reg(ROOT, NBK_REG_ACTION, 32'b1 << CTL_PORT);
+  wait_cycles(PROBE_SETTLE_CYCLES);
+  check(u_ctl.reply_probe_stale == 0, "stale probe: the controller answered as stale");
+  read_root_delay(delay, drift);
+  check(!delay[18] && delay[17] && !delay[16] &&
+        drift == int'($signed(u_ctl.reply_probe_drift)) &&
+        int'($signed(delay[15:0])) + drift == line_cycles[LINE_CTL_DOWN] + 1,
+        $sformatf("stale probe: root DELAY %08h DRIFT %0d after its probe, expected DRIFT %0d and effective delay %0d",
+                  delay, drift, $signed(u_ctl.reply_probe_drift), line_cycles[LINE_CTL_DOWN] + 1));
+  model.start_window();
+  sync_tile();
+  check_alignment("stale probe, root");
+  no_error_reports("stale probe, root");
+  mark_compared();
+
+  // Phase 2
+  lock_before = u_ctl.lock_losses;
+  line_cut[LINE_CTL_UP] = 1;
+  wait_cycles(1000);
+  step_controller_link(-step);
+  wait_cycles(1500);
+  line_cut[LINE_CTL_UP] = 0;
+  wait_cycles(2000);
+  check(u_ctl.stale && u_ctl.lock_losses == lock_before + 1,
+        $sformatf("stale probe: controller stale %0d after %0d losses of lock", u_ctl.stale,
+                  u_ctl.lock_losses - lock_before));
+  read_root_delay(delay_before, drift);
+  check(!delay_before[18] && int'($signed(delay_before[15:0])) + drift == line_cycles[LINE_CTL_DOWN] + 1,
+        $sformatf("stale probe: root DELAY %08h DRIFT %0d after the step, expected effective delay %0d",
+                  delay_before, drift, line_cycles[LINE_CTL_DOWN] + 1));
+  write_reg(ROOT, NBK_REG_ACTION, 32'b1 << CTL_PORT);
+  wait_cycles(PROBE_SETTLE_CYCLES);
+  check(u_ctl.reply_probe_stale == 1, "stale probe: the stale controller answered as not stale");
+  read_root_delay(delay, value);
+  check(delay == delay_before && value == drift,
+        $sformatf("stale probe: root DELAY %08h DRIFT %0d after probing a stale far end, expected %08h and %0d",
+                  delay, value, delay_before, drift));
+
+  u_ctl.probe(ctl_delay, asym, ok);
+  check(ok && !asym && !u_ctl.stale && u_ctl.drift == drift &&
+        ctl_delay + u_ctl.drift == line_cycles[LINE_CTL_UP] + ctl_offset,
+        $sformatf("stale probe: controller probe ok %0d asym %0d stale %0d, delay %0d drift %0d, expected drift %0d and effective delay %0d",
+                  ok, asym, u_ctl.stale, ctl_delay, u_ctl.drift, drift,
+                  line_cycles[LINE_CTL_UP] + ctl_offset));
+  write_reg(ROOT, NBK_REG_ACTION, 32'b1 << CTL_PORT);
+  wait_cycles(PROBE_SETTLE_CYCLES);
+  model.start_window();
+  sync_tile();
+  check_alignment("stale probe, controller");
+  no_error_reports("stale probe, controller");
+  $display("stale probe: link stepped by %0d and back, controller offset %0d, %0d stale probes at the controller",
+           step, ctl_offset, u_ctl.stale_probes);
+endtask
+
+// -------------------------------------------------------------------
 // Long route and a looping command
 // -------------------------------------------------------------------
 
 // Where the flood of a command for no chip is dropped by the hop limit:
-// kills[k][p] counts the copies chip k drops that arrived on port p
-function automatic void predict_hop_kills(ref int kills [CHIPS][4]);
+// kills[k][p] counts the copies chip k drops that arrived on port p. A copy
+// over the limit with exactly one port to be forwarded on counts once. Whether
+// one with no such port or with several counts, and how often, is not defined,
+// so its port is marked undecided and not checked.
+function automatic void predict_hop_kills(ref int kills [CHIPS][4], ref bit undecided [CHIPS][4]);
   int queue_chip [$];
   int queue_port [$];
   int queue_hop [$];
-  foreach (kills[k, p]) kills[k][p] = 0;
+  foreach (kills[k, p]) begin
+    kills[k][p] = 0;
+    undecided[k][p] = 0;
+  end
   queue_chip.push_back(ROOT);
   queue_port.push_back(CTL_PORT);
   queue_hop.push_back(0);
@@ -722,12 +1096,12 @@ function automatic void predict_hop_kills(ref int kills [CHIPS][4]);
     automatic int p = queue_port.pop_front();
     automatic int hop = queue_hop.pop_front();
     automatic logic [3:0] mask = model.regs[k][NBK_REG_COMMAND_MASK][3:0];
-    automatic bit any = 0;
+    automatic int forward = 0;
     if (!model.regs[k][NBK_REG_CMD_ENABLE][p]) continue;
-    for (int q = 0; q < 4; q++) if (mask[q] && q != p) any = 1;
-    if (!any) continue;
+    for (int q = 0; q < 4; q++) if (mask[q] && q != p) forward++;
     if (hop + 1 > int'(model.regs[k][NBK_REG_HOP_LIMIT][4:0])) begin
-      kills[k][p]++;
+      if (forward == 1) kills[k][p]++;
+      else undecided[k][p] = 1;
       continue;
     end
     for (int q = 0; q < 4; q++) begin
@@ -740,31 +1114,76 @@ function automatic void predict_hop_kills(ref int kills [CHIPS][4]);
   end
 endfunction
 
+function automatic int port_toward(int k, int j);
+  for (int p = 0; p < 4; p++) if (neighbour(k, p) == j) return p;
+  return -1;
+endfunction
+
+// Commands of chip k come from `to` instead of `from`. Every write has one
+// path at every step: k takes the new port before `from` stops sending to it,
+// and drops the old port only once `to` sends
+task automatic move_command_parent(int k, int from, int to);
+  automatic int port_from = port_toward(k, from);
+  automatic int port_to = port_toward(k, to);
+  if (from == to) return;
+  write_reg(k, NBK_REG_CMD_ENABLE, model.regs[k][NBK_REG_CMD_ENABLE] | (32'b1 << port_to));
+  write_reg(from, NBK_REG_COMMAND_MASK,
+            model.regs[from][NBK_REG_COMMAND_MASK] & ~(32'b1 << port_toward(from, k)));
+  write_reg(to, NBK_REG_COMMAND_MASK,
+            model.regs[to][NBK_REG_COMMAND_MASK] | (32'b1 << port_toward(to, k)));
+  write_reg(k, NBK_REG_CMD_ENABLE, model.regs[k][NBK_REG_CMD_ENABLE] & ~(32'b1 << port_from));
+endtask
+
+task automatic read_hop_kills(ref command_t reads [$]);
+  reads.delete();
+  for (int k = 0; k < CHIPS; k++)
+    for (int p = 0; p < 4; p++)
+      if (connected_ports(k)[p]) reads.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_HOP_KILL), 0));
+  run_commands(reads);
+endtask
+
+// The commands form one chain from the root through the first square of the
+// tile, and the last chip of the square feeds the root. Only the root's own
+// CMD_ENABLE write closes and opens the loop, and a command for the root is
+// not forwarded. While the loop is closed the only command sent is the one for
+// no chip, so every command of the test reaches its chip once.
 task automatic run_loop(string what);
   int kills [CHIPS][4];
+  bit undecided [CHIPS][4];
+  int command_parent [4];
+  int back_port;
+  int last = ROUTE_LOOP[3];
+  int expected_total = 0;
+  int replies_before;
+  int commands_before;
   logic [31:0] saved_mask [CHIPS];
   logic [31:0] saved_enable [CHIPS];
-  command_t reads [$];
-  int expected_total = 0;
+  logic [31:0] root_scratch = model.regs[ROOT][NBK_REG_SCRATCH];
+  command_t kills_before [$];
+  command_t kills_after [$];
+  check(ROUTE_LOOP[0] == ROOT, $sformatf("%s: the loop does not start at the root", what));
   for (int k = 0; k < CHIPS; k++) begin
     saved_mask[k] = model.regs[k][NBK_REG_COMMAND_MASK];
     saved_enable[k] = model.regs[k][NBK_REG_CMD_ENABLE];
   end
+  foreach (command_parent[i]) command_parent[i] = parent[ROUTE_LOOP[i]];
+  for (int i = 1; i < 4; i++)
+    for (int j = i; j < 4; j++)
+      check(!in_subtree(ROUTE_LOOP[i - 1], ROUTE_LOOP[j]),
+            $sformatf("%s: chip %0d of the loop lies below chip %0d", what, ROUTE_LOOP[i - 1],
+                      ROUTE_LOOP[j]));
+  replies_before = replies_received;
+  commands_before = commands_sent;
+  read_hop_kills(kills_before);
 
-  // Close a loop of command masks around the first square of the tile
-  for (int i = 0; i < 4; i++) begin
-    automatic int a = ROUTE_LOOP[i];
-    automatic int b = ROUTE_LOOP[(i + 1) % 4];
-    for (int p = 0; p < 4; p++)
-      if (neighbour(a, p) == b) begin
-        if (!model.regs[a][NBK_REG_COMMAND_MASK][p])
-          write_reg(a, NBK_REG_COMMAND_MASK, model.regs[a][NBK_REG_COMMAND_MASK] | (32'b1 << p));
-        if (!model.regs[b][NBK_REG_CMD_ENABLE][(p + 2) % 4])
-          write_reg(b, NBK_REG_CMD_ENABLE,
-                    model.regs[b][NBK_REG_CMD_ENABLE] | (32'b1 << ((p + 2) % 4)));
-      end
-  end
-  predict_hop_kills(kills);
+  // Chain through the square, then close it at the root
+  for (int i = 1; i < 4; i++)
+    move_command_parent(ROUTE_LOOP[i], command_parent[i], ROUTE_LOOP[i - 1]);
+  back_port = port_toward(ROOT, last);
+  write_reg(last, NBK_REG_COMMAND_MASK,
+            model.regs[last][NBK_REG_COMMAND_MASK] | (32'b1 << port_toward(last, ROOT)));
+  write_reg(ROOT, NBK_REG_CMD_ENABLE, model.regs[ROOT][NBK_REG_CMD_ENABLE] | (32'b1 << back_port));
+  predict_hop_kills(kills, undecided);
   foreach (kills[k, p]) expected_total += kills[k][p];
   check(expected_total > 0, $sformatf("%s: bench loop predicts no hop kill", what));
 
@@ -773,34 +1192,56 @@ task automatic run_loop(string what);
   u_ctl.send_packet(NBK_KIND_CTRL, make_command(7'd120, 1, NBK_REG_SCRATCH, 32'h1234_5678));
   wait_cycles(32 * 900);
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
-  for (int k = 0; k < CHIPS; k++) begin
-    if (saved_enable[k] != model.regs[k][NBK_REG_CMD_ENABLE])
-      write_reg(k, NBK_REG_CMD_ENABLE, saved_enable[k]);
-    if (saved_mask[k] != model.regs[k][NBK_REG_COMMAND_MASK])
-      write_reg(k, NBK_REG_COMMAND_MASK, saved_mask[k]);
-  end
+
+  // Open the loop at the root, then undo the chain from its end
+  write_reg(ROOT, NBK_REG_CMD_ENABLE, model.regs[ROOT][NBK_REG_CMD_ENABLE] & ~(32'b1 << back_port));
+  write_reg(last, NBK_REG_COMMAND_MASK,
+            model.regs[last][NBK_REG_COMMAND_MASK] & ~(32'b1 << port_toward(last, ROOT)));
+  for (int i = 3; i >= 1; i--)
+    move_command_parent(ROUTE_LOOP[i], ROUTE_LOOP[i - 1], command_parent[i]);
   for (int k = 0; k < CHIPS; k++)
-    for (int p = 0; p < 4; p++)
-      if (connected_ports(k)[p]) reads.push_back(make_cmd(k, 0, port_reg(p, NBK_PREG_HOP_KILL), 0));
-  run_commands(reads);
-  foreach (reads[i]) begin
-    automatic int k = reads[i].k;
-    automatic int p = (int'(reads[i].addr) - NBK_REG_PORT_BASE) / NBK_PORT_REG_STRIDE;
-    if (!reads[i].ok) continue;
-    check(int'(reads[i].value) == kills[k][p],
-          $sformatf("%s: chip %0d HOP_KILL of port %0d reads %0d, expected %0d", what, k, p,
-                    reads[i].value, kills[k][p]));
+    check(model.regs[k][NBK_REG_COMMAND_MASK] == saved_mask[k] &&
+          model.regs[k][NBK_REG_CMD_ENABLE] == saved_enable[k],
+          $sformatf("%s: bench left chip %0d with COMMAND_MASK %0h and CMD_ENABLE %0h", what, k,
+                    model.regs[k][NBK_REG_COMMAND_MASK], model.regs[k][NBK_REG_CMD_ENABLE]));
+
+  read_hop_kills(kills_after);
+  foreach (kills_after[i]) begin
+    automatic int k = kills_after[i].k;
+    automatic int p = (int'(kills_after[i].addr) - NBK_REG_PORT_BASE) / NBK_PORT_REG_STRIDE;
+    if (!kills_after[i].ok || !kills_before[i].ok) continue;
+    if (undecided[k][p]) begin
+      $display("%s: chip %0d HOP_KILL of port %0d moved by %0d, not checked", what, k, p,
+               kills_after[i].value - kills_before[i].value);
+      continue;
+    end
+    check(int'(kills_after[i].value - kills_before[i].value) == kills[k][p],
+          $sformatf("%s: chip %0d HOP_KILL of port %0d moved by %0d, expected %0d", what, k, p,
+                    kills_after[i].value - kills_before[i].value, kills[k][p]));
   end
   for (int k = 0; k < CHIPS; k++) begin
     automatic int expected = 0;
-    for (int p = 0; p < 4; p++) expected += kills[k][p];
+    automatic bit open_count = 0;
+    for (int p = 0; p < 4; p++) begin
+      expected += kills[k][p];
+      open_count |= undecided[k][p];
+    end
+    if (open_count) continue;
     check(reports_of(k, NBK_ERR_HOP_KILL) == expected,
           $sformatf("%s: chip %0d HOP_KILL reports count %0d events, expected %0d", what, k,
                     reports_of(k, NBK_ERR_HOP_KILL), expected));
   end
   allow_reports_everywhere('{NBK_ERR_HOP_KILL});
   only_allowed_reports(what);
-  expect_reg(ROUTE_LOOP[0], NBK_REG_SCRATCH, 32'h0);
+  expect_reg(ROOT, NBK_REG_SCRATCH, root_scratch);
+
+  // Every command of the test was answered once
+  wait_cycles(4000);
+  check(replies_received - replies_before == commands_sent - commands_before,
+        $sformatf("%s: %0d replies to %0d commands", what, replies_received - replies_before,
+                  commands_sent - commands_before));
+  $display("%s: %0d hop kills predicted, loop through chips %0d, %0d, %0d, %0d", what,
+           expected_total, ROUTE_LOOP[0], ROUTE_LOOP[1], ROUTE_LOOP[2], ROUTE_LOOP[3]);
 endtask
 
 task automatic test_hop_loop();

@@ -1,4 +1,4 @@
-# Tile tests of route change, failover, relock, long routes and the hop limit
+# Tile tests of route change, failover, held commands, relock, stale delay, long routes and the hop limit
 
 TESTS += tile_route_change
 TEST_tile_route_change_BENCH := tile_2x2
@@ -23,8 +23,17 @@ TEST_tile_repick_relock_TIMEOUT := 1800
 TESTS += tile_hop_loop
 TEST_tile_hop_loop_BENCH := tile_2x2
 TEST_tile_hop_loop_ARGS := +seed=35 +test=tile_hop_loop +timeout=3000000
-TEST_tile_hop_loop_XFAIL := the loop of command masks that the test closes makes its own later writes reach a chip on two paths, so a write is executed twice and its second reply is reported as unexpected
 TEST_tile_hop_loop_TIMEOUT := 1800
+
+TESTS += tile_route_hold_commands
+TEST_tile_route_hold_commands_BENCH := tile_2x2
+TEST_tile_route_hold_commands_ARGS := +seed=40 +test=tile_route_hold_commands +timeout=3000000
+TEST_tile_route_hold_commands_TIMEOUT := 1800
+
+TESTS += tile_route_stale_probe
+TEST_tile_route_stale_probe_BENCH := tile_2x2
+TEST_tile_route_stale_probe_ARGS := +seed=41 +test=tile_route_stale_probe +timeout=3000000
+TEST_tile_route_stale_probe_TIMEOUT := 1800
 
 # The 4 x 4 and 2 x 10 runs take several minutes each
 ifdef TILE_TARGETS
