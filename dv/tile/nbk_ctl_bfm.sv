@@ -11,6 +11,8 @@ module nbk_ctl_bfm #(
 );
   import nbk_tile_pkg::*;
 
+  localparam int PROBE_OUTSTANDING_CYCLES = 4096;
+
   typedef struct {
     logic [7:0] data;
     bit k;
@@ -33,6 +35,7 @@ module nbk_ctl_bfm #(
   bit reply_pending = 0;
   longint reply_probe_arrival;
   logic [6:0] reply_probe_drift;
+  bit reply_probe_stale;
   bit flow_pending = 1;
   bit own_xoff = 0;
   bit reply_enable = 1;
@@ -49,6 +52,16 @@ module nbk_ctl_bfm #(
   bit far_xon_next = 1;
   int packets_sent = 0;
   int kchars_sent = 0;
+
+  // Planned flip in the transmitted code: one bit of a data character of a
+  // packet (or of a field group) from index flip_char on, of class flip_class
+  int flip_class = -1;
+  bit flip_in_group = 0;
+  int flip_char = 0;
+  int flips_done = 0;
+  int tx_role = 0;
+  int tx_role_index = 0;
+  logic [9:0] tx_prev_code = '0;
 
   // Receive picker
   logic rx_prev = 1'b0;
@@ -70,6 +83,8 @@ module nbk_ctl_bfm #(
   int rx_commas = 0;
   bit rx_locked = 0;
   bit rx_rd = 0;
+  bit rx_rd_from_comma = 0;
+  int rx_old_left = 0;
 
   // Receive framing
   bit in_packet = 0;
@@ -103,6 +118,26 @@ module nbk_ctl_bfm #(
   int probe_reply_own;
   int far_probes = 0;
 
+  // Probed delay of this end, kept as the chip keeps DELAY
+  bit probe_outstanding = 0;
+  bit stale = 0;
+  bit delay_valid = 0;
+  int delay_value = 0;
+  bit delay_asym = 0;
+  int stale_probes = 0;
+
+  // Every character decoded at the current alignment, locked or not, while logging is on
+  typedef struct {
+    longint when;      // arrival edge of its first bit
+    logic [7:0] data;
+    bit k;
+    bit code_err;
+  } char_log_t;
+
+  bit char_log_on = 0;
+  char_log_t char_log [$];
+  longint last_char_edge = -1;
+
   event sync_committed;
   event trig_committed;
   event probe_committed;
@@ -120,7 +155,12 @@ module nbk_ctl_bfm #(
     logic [7:0] d2;
     logic [7:0] kbyte;
 
-    if (group_chars.size() > 0) return group_chars.pop_front();
+    tx_role = 0;
+    if (group_chars.size() > 0) begin
+      tx_role = 2;
+      tx_role_index = NBK_FIELD_CHARS - group_chars.size();
+      return group_chars.pop_front();
+    end
 
     if (sync_pending || trig_pending || reply_pending) begin
       if (sync_pending) begin
@@ -141,7 +181,7 @@ module nbk_ctl_bfm #(
       end else begin
         if (flow_pending) return flow_char();
         kbyte = NBK_K_PROBE_REPLY;
-        value = 16'(when - reply_probe_arrival);
+        value = {reply_probe_stale, 15'(when - reply_probe_arrival)};
         id = reply_probe_drift;
         reply_pending = 0;
         ->reply_committed;
@@ -164,7 +204,11 @@ module nbk_ctl_bfm #(
       return '{data: NBK_K_PROBE, k: 1};
     end
 
-    if (packet_chars.size() > 0) return packet_chars.pop_front();
+    if (packet_chars.size() > 0) begin
+      tx_role = 1;
+      tx_role_index = 8 - packet_chars.size();
+      return packet_chars.pop_front();
+    end
 
     if (tx_bits_q.size() > 0 && far_xon) begin
       logic [63:0] bits = tx_bits_q.pop_front();
@@ -193,7 +237,20 @@ module nbk_ctl_bfm #(
       if ((when - longint'(TX_OFFSET)) % longint'(NBK_CLOCKS_PER_BIT) == 0 && when >= longint'(TX_OFFSET)) begin
         if (tx_bit == 0) begin
           automatic char_t c = next_char(when);
+          automatic bit rd_before = tx_rd;
           tx_shift = enc8b10b(c.data, c.k, tx_rd);
+          if (flip_class >= 0 && tx_role == (flip_in_group ? 2 : 1) && tx_role_index >= flip_char) begin
+            automatic int position = pick_flip(tx_prev_code, tx_shift, 10'h0, 0, rd_before,
+                                               flip_class, $urandom_range(0, 3));
+            if (position >= 0) begin
+              if (verbose) $display("[%0t] %s: flip class %0d at bit %0d of %b", $time, NAME,
+                                    flip_class, position, tx_shift);
+              tx_shift = tx_shift ^ (10'h200 >> position);
+              flip_class = -1;
+              flips_done++;
+            end
+          end
+          tx_prev_code = tx_shift;
           if (c.k && c.data != NBK_K_IDLE) kchars_sent++;
           chars_since_flow++;
           if (chars_since_flow >= NBK_FC_REFRESH_CHARS) flow_pending = 1;
@@ -259,20 +316,19 @@ module nbk_ctl_bfm #(
       if (quiet_cycles > 14 * NBK_CLOCKS_PER_BIT && rx_placed) begin
         rx_placed = 0;
         rx_aligned = 0;
+        rx_old_left = 0;
         rx_locked = 0;
         rx_commas = 0;
         in_packet = 0;
         in_group = 0;
         lock_losses++;
+        stale = 1;
       end
       if (rx_placed && rx_since == 2) take_bit(sample, bit_edge, drift);
     end
   end
 
   function automatic void take_bit(logic value, longint when, int bit_drift);
-    bit rd_try;
-    dec_result_t r;
-
     rx_shift = {rx_shift[8:0], value};
     for (int i = 9; i > 0; i--) begin
       rx_bit_edges[i] = rx_bit_edges[i-1];
@@ -282,27 +338,48 @@ module nbk_ctl_bfm #(
     rx_bit_drift[0] = bit_drift;
     rx_bit_count++;
 
-    if (is_comma(rx_shift) && !(rx_aligned && rx_bit_count == NBK_BITS_PER_CHAR)) begin
-      if (rx_aligned) realigns++;
+    // The character in progress at the old alignment is still decoded
+    if (rx_old_left > 0) begin
+      rx_old_left--;
+      if (rx_old_left == 0) decode_char();
+    end
+
+    // A comma is known from its seventh bit. At a new alignment it ends the old
+    // character grid; the comma's own character completes three bits later.
+    if (is_comma({rx_shift[6:0], 3'b000}) && !(rx_aligned && rx_bit_count == 7)) begin
+      if (rx_aligned) begin
+        realigns++;
+        if (rx_bit_count == NBK_BITS_PER_CHAR) decode_char();
+        else rx_old_left = NBK_BITS_PER_CHAR - rx_bit_count;
+      end
       rx_aligned = 1;
-      rx_bit_count = NBK_BITS_PER_CHAR;
-      rx_rd = rx_shift[9:8] == 2'b00 ? 1'b0 : 1'b1;
+      rx_bit_count = 7;
+      rx_rd_from_comma = 1;
     end
 
     if (rx_aligned && rx_bit_count == NBK_BITS_PER_CHAR) begin
       rx_bit_count = 0;
-      r = dec8b10b(rx_shift, rx_rd);
-      if (is_comma(rx_shift) && !r.code_err && !r.disp_err) begin
-        if (rx_commas < 2) rx_commas++;
-        if (rx_commas == 2) rx_locked = 1;
-      end
-      if (r.code_err) code_errors++;
-      if (r.disp_err) disp_errors++;
-      if (verbose && (r.code_err || r.disp_err))
-        $display("[%0t] %s: %s error on %b at edge %0d", $time, NAME,
-                 r.code_err ? "code" : "disparity", rx_shift, rx_bit_edges[9]);
-      if (rx_locked) take_char(r, rx_bit_edges[9], rx_bit_drift[9]);
+      if (rx_rd_from_comma) rx_rd = rx_shift[9:8] == 2'b00 ? 1'b0 : 1'b1;
+      rx_rd_from_comma = 0;
+      decode_char();
     end
+  endfunction
+
+  function automatic void decode_char();
+    dec_result_t r = dec8b10b(rx_shift, rx_rd);
+    if (is_comma(rx_shift) && !r.code_err && !r.disp_err) begin
+      if (rx_commas < 2) rx_commas++;
+      if (rx_commas == 2) rx_locked = 1;
+    end
+    if (r.code_err) code_errors++;
+    if (r.disp_err) disp_errors++;
+    last_char_edge = rx_bit_edges[9];
+    if (char_log_on)
+      char_log.push_back('{when: rx_bit_edges[9], data: r.data, k: r.k, code_err: r.code_err});
+    if (verbose && (r.code_err || r.disp_err))
+      $display("[%0t] %s: %s error on %b at edge %0d", $time, NAME,
+               r.code_err ? "code" : "disparity", rx_shift, rx_bit_edges[9]);
+    if (rx_locked) take_char(r, rx_bit_edges[9], rx_bit_drift[9]);
   endfunction
 
   function automatic void take_char(dec_result_t r, longint when, int edge_drift);
@@ -345,6 +422,7 @@ module nbk_ctl_bfm #(
             reply_pending = 1;
             reply_probe_arrival = when;
             reply_probe_drift = 7'(edge_drift);
+            reply_probe_stale = stale;
           end
         end
         NBK_K_XON: far_xon_next = 1;
@@ -401,14 +479,44 @@ module nbk_ctl_bfm #(
     end
     kgroups_received++;
     far_xon_next = !group_field[2][7];
-    if (group_k == NBK_K_PROBE_REPLY) begin
+    if (group_k == NBK_K_PROBE_REPLY && probe_outstanding) begin
+      probe_outstanding = 0;
       probe_reply_seen = 1;
       probe_reply_edge = group_edge;
       probe_reply_turnaround = {group_field[1], group_field[0]};
       probe_reply_far = group_field[2][6:0];
       probe_reply_own = group_drift;
+      take_probe_reply();
       ->probe_replied;
     end
+  endfunction
+
+  // Delay from a probe reply by the stale rules of the timing unit. A drift
+  // counter set from the far end takes the moves made since the reply's
+  // arrival edge on top, as if it had been set at that edge.
+  function automatic void take_probe_reply();
+    int rtt = int'(probe_reply_edge - probe_commit);
+    int ta = int'(probe_reply_turnaround[14:0]);
+    bit far_stale = probe_reply_turnaround[15];
+    int far = int'($signed(probe_reply_far));
+    int sum;
+    if (stale || far_stale) stale_probes++;
+    if (!stale && !far_stale) begin
+      sum = int'($signed(16'(rtt - ta - far - probe_reply_own)));
+      delay_value = sum >>> 1;
+      delay_asym = sum[0];
+    end else if (!far_stale) begin
+      drift = far + (drift - probe_reply_own);
+      sum = int'($signed(16'(rtt - ta)));
+      delay_value = (sum - 2 * far) >>> 1;
+      delay_asym = sum[0];
+    end else if (stale || !delay_valid) begin
+      sum = int'($signed(16'(rtt - ta)));
+      delay_value = (sum - 2 * probe_reply_own) >>> 1;
+      delay_asym = sum[0];
+    end
+    delay_valid = 1;
+    stale = 0;
   endfunction
 
   // -------------------------------------------------------------------
@@ -444,25 +552,19 @@ module nbk_ctl_bfm #(
     age = trig_age;
   endtask
 
-  // PROBE and the delay computed from its reply, as the chip does it
+  // PROBE and the delay taken from its reply, as the chip takes it
   task automatic probe(output int delay, output bit asym, output bit ok);
-    int rtt;
-    int sum;
     longint started;
     probe_reply_seen = 0;
     probe_pending = 1;
     @(probe_committed);
+    probe_outstanding = 1;
     started = now_edge();
-    while (!probe_reply_seen && now_edge() - started < 4000) @(posedge clk);
+    while (!probe_reply_seen && now_edge() - started < PROBE_OUTSTANDING_CYCLES) @(posedge clk);
+    probe_outstanding = 0;
     ok = probe_reply_seen;
-    delay = 0;
-    asym = 0;
-    if (!ok) return;
-    rtt = int'(probe_reply_edge - probe_commit);
-    sum = rtt - int'(probe_reply_turnaround) - int'($signed(probe_reply_far)) - probe_reply_own;
-    sum = int'($signed(16'(sum)));
-    delay = sum >>> 1;
-    asym = sum[0];
+    delay = delay_value;
+    asym = delay_asym;
   endtask
 
   task automatic send_flow_state();

@@ -148,12 +148,30 @@ package nbk_tile_pkg;
     bit disp_err;
   } dec_result_t;
 
+  // Running disparity after one sub-block, IEEE 802.3 clause 36: set by an
+  // unbalanced sub-block or by 000111/0011 (positive) and 111000/1100
+  // (negative), kept by any other balanced one
+  function automatic bit rd_after_sub(logic [5:0] sub, int width, bit rd);
+    int w = ones({4'b0, sub}, width);
+    if (2 * w > width) return 1'b1;
+    if (2 * w < width) return 1'b0;
+    if (width == 6 && sub == 6'b000111) return 1'b1;
+    if (width == 6 && sub == 6'b111000) return 1'b0;
+    if (width == 4 && sub[3:0] == 4'b0011) return 1'b1;
+    if (width == 4 && sub[3:0] == 4'b1100) return 1'b0;
+    return rd;
+  endfunction
+
+  function automatic bit rd_after_code(logic [9:0] code, bit rd);
+    return rd_after_sub({2'b0, code[3:0]}, 4, rd_after_sub(code[9:4], 6, rd));
+  endfunction
+
   // A code valid only in the other disparity is a disparity error, a code in
-  // neither column is a code error; rd then follows the code's own balance.
+  // neither column is a code error. After a code error rd is taken sub-block
+  // by sub-block, as the receiver does.
   function automatic dec_result_t dec8b10b(logic [9:0] code, ref bit rd);
     dec_result_t res;
     dec_entry_t e;
-    int w;
     if (!dec_table_ready) build_dec_table();
     res = '{data: 8'h00, k: 1'b0, code_err: 1'b0, disp_err: 1'b0};
     e = dec_table[{rd, code}];
@@ -172,14 +190,89 @@ package nbk_tile_pkg;
       return res;
     end
     res.code_err = 1'b1;
-    w = ones(code, 10);
-    if (w > 5) rd = 1'b1;
-    else if (w < 5) rd = 1'b0;
+    rd = rd_after_code(code, rd);
     return res;
   endfunction
 
   function automatic bit is_comma(logic [9:0] code);
     return code[9:3] == 7'b0011111 || code[9:3] == 7'b1100000;
+  endfunction
+
+  // Sub-block tables: which 6b and 4b sub-blocks each disparity may carry
+  bit six_valid [2][64];
+  bit four_valid [2][16];
+  bit sub_tables_ready = 0;
+
+  function automatic void build_sub_tables();
+    bit rd;
+    logic [9:0] code;
+    foreach (six_valid[r, v]) six_valid[r][v] = 0;
+    foreach (four_valid[r, v]) four_valid[r][v] = 0;
+    for (int r = 0; r < 2; r++)
+      for (int v = 0; v < 512; v++) begin
+        if (v >= 256 && !is_control_byte(v[7:0])) continue;
+        rd = r[0];
+        code = enc8b10b(v[7:0], v >= 256, rd);
+        six_valid[r][code[9:4]] = 1;
+        four_valid[rd_after_sub(code[9:4], 6, r[0])][code[3:0]] = 1;
+      end
+    sub_tables_ready = 1;
+  endfunction
+
+  // A receiver that checks the two sub-blocks apart gives the same code and
+  // disparity verdict as the whole-code decoder
+  function automatic bit verdict_is_clean(logic [9:0] code, bit rd);
+    bit rd_copy = rd;
+    bit rd_six = rd_after_sub(code[9:4], 6, rd);
+    dec_result_t whole = dec8b10b(code, rd_copy);
+    bit sub_code;
+    bit sub_disp;
+    if (!sub_tables_ready) build_sub_tables();
+    sub_code = !(six_valid[0][code[9:4]] || six_valid[1][code[9:4]]) ||
+               !(four_valid[0][code[3:0]] || four_valid[1][code[3:0]]);
+    sub_disp = !sub_code && (!six_valid[rd][code[9:4]] || !four_valid[rd_six][code[3:0]]);
+    return whole.code_err == sub_code && whole.disp_err == sub_disp;
+  endfunction
+
+  // Flip classes for placed bit errors
+  localparam int FLIP_SUBSTITUTE = 0;
+  localparam int FLIP_DISPARITY = 1;
+  localparam int FLIP_CODE = 2;
+
+  function automatic int comma_count(logic [29:0] stream);
+    int n = 0;
+    for (int i = 0; i <= 23; i++)
+      if (stream[i+:7] == 7'b0011111 || stream[i+:7] == 7'b1100000) n++;
+    return n;
+  endfunction
+
+  // Bit of `code` (0 = a, sent first) whose flip gives the wanted class with a
+  // clean verdict and forms no comma with its neighbours. Without the next
+  // character only bits a to d are tried, so no comma can reach into it.
+  // Returns -1 if no bit fits.
+  function automatic int pick_flip(logic [9:0] previous, logic [9:0] code, logic [9:0] next,
+                                   bit next_known, bit rd, int wanted, int first_choice);
+    int positions = next_known ? 10 : 4;
+    for (int attempt = 0; attempt < positions; attempt++) begin
+      automatic int position = (first_choice + attempt) % positions;
+      automatic logic [9:0] flipped = code ^ (10'h200 >> position);
+      automatic bit rd_copy = rd;
+      automatic dec_result_t r = dec8b10b(flipped, rd_copy);
+      if (!verdict_is_clean(flipped, rd)) continue;
+      if (r.k && !r.code_err) continue;
+      case (wanted)
+        FLIP_SUBSTITUTE: if (r.code_err || r.disp_err) continue;
+        FLIP_DISPARITY: if (r.code_err || !r.disp_err) continue;
+        default: if (!r.code_err) continue;
+      endcase
+      if (next_known) begin
+        if (comma_count({previous, flipped, next}) != comma_count({previous, code, next})) continue;
+      end else if (comma_count({previous, flipped, 10'h155}) != comma_count({previous, code, 10'h155})) begin
+        continue;
+      end
+      return position;
+    end
+    return -1;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -266,6 +359,7 @@ package nbk_tile_pkg;
   int line_flips [MAX_LINES];      // bits still to be flipped
   int line_flip_gap [MAX_LINES];   // bits left clean between two flips
   int line_flipped [MAX_LINES];    // bits flipped so far
+  longint line_flip_at [MAX_LINES]; // flip the bit the line takes in at this edge, 0 for none
 
   // ---------------------------------------------------------------------
   // Front-end control and log, indexed by chip

@@ -521,16 +521,11 @@ task automatic test_bitflips();
              counts_after[4] - counts_before[4], mon_codes, u_mon.crc_errors - monitor_before[2],
              u_mon.field_errors - monitor_before[3], u_mon.aborts - monitor_before[4]);
     check(mon_codes + u_mon.crc_errors - monitor_before[2] > 0, "bitflips: the flips had no effect");
-    // A flip that forms a comma at a new word alignment makes the receivers realign;
-    // how a locked receiver does that is not specified, so the code error count is
-    // then only checked for being counted at all
-    if (u_mon.realigns == monitor_realigns)
-      check(chip_codes == mon_codes,
-            $sformatf("bitflips: CODE_ERR + DISP_ERR grew by %0d, the line monitor saw %0d",
-                      chip_codes, mon_codes));
-    else
-      check(chip_codes > 0,
-            $sformatf("bitflips: CODE_ERR + DISP_ERR grew by %0d after a realignment", chip_codes));
+    // A flip that forms a comma at a new word alignment makes both receivers
+    // realign, and each still decodes the character in progress at the old one
+    check(chip_codes == mon_codes,
+          $sformatf("bitflips: CODE_ERR + DISP_ERR grew by %0d, the line monitor saw %0d (%0d realignments)",
+                    chip_codes, mon_codes, u_mon.realigns - monitor_realigns));
     check(counts_after[2] - counts_before[2] == u_mon.crc_errors - monitor_before[2],
           $sformatf("bitflips: CRC_ERR grew by %0d, the line monitor saw %0d bad packets",
                     counts_after[2] - counts_before[2], u_mon.crc_errors - monitor_before[2]));

@@ -48,7 +48,6 @@ TEST_tile_backpressure_ARGS := +seed=5 +test=tile_backpressure +timeout=1000000
 TESTS += tile_bitflips
 TEST_tile_bitflips_BENCH := tile_2x2
 TEST_tile_bitflips_ARGS := +seed=6 +test=tile_bitflips +timeout=1000000
-TEST_tile_bitflips_XFAIL := the tile line monitor sets the running disparity after a code error from the whole code-group, not sub-block by sub-block as the receiver and IEEE 802.3 clause 36 do, so on some initial states (4 and 7 of 1 to 7) its error count differs from the chip's
 
 TESTS += tile_chip_reset
 TEST_tile_chip_reset_BENCH := tile_2x2
