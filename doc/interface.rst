@@ -1509,9 +1509,14 @@ Reset
 ``rst_n`` resets the whole chip. It is synchronized inside. Every register
 takes its reset value, every FIFO and queue is emptied, every counter is
 cleared, the tile time and the residence counter restart at 0, and every
-port comes out of reset unlocked and sending idle. While ``rst_n`` is low the
-chip drives ``link_tx`` and ``adc_start`` low and takes nothing from any
-input.
+port comes out of reset unlocked and sending idle. The internal reset is
+asserted as soon as ``rst_n`` falls, and every flop takes its reset value at
+the next rising edge. From that edge until the release the chip drives
+``link_tx`` and ``adc_start`` low and takes nothing from any input. The
+release is retimed by two flops. If ``rst_n`` rises inside cycle *n* (the
+cycle that starts at rising edge *n*), cycle *n* + 2 is the first cycle out
+of reset. The tile time and the residence counter are 0 in it, and every
+port commits its first character at edge *n* + 3.
 
 A soft link reset, started by ``LINK_RESET``, begins 4,096 cycles after the
 packet builder takes the reply to that write, lasts 64 cycles and is then
@@ -1524,7 +1529,7 @@ are dropped. The port comes out of it sending idle on its old bit grid, and a ch
 first cycle after it is sampled normally. The receiver's synchronizer runs
 through the reset, so a character whose first bit arrived in the last 12
 cycles of the reset may also be decoded. The port's counters
-are kept. The write that starts a soft link reset of the port its command
+are kept, and the lock it drops is not counted in ``LOCK_LOSS``. The write that starts a soft link reset of the port its command
 came in on is answered before the reset starts.
 
 Meeting requests

@@ -72,6 +72,10 @@ module nbk_fe_bfm #(
         code_at[c] = 8'($urandom);
       end
       start_seen[c] = adc_start[c] === 1'b1;
+      if (late_done_due(c, when)) begin
+        adc_done[c] <= 1'b1;
+        adc_code[8*c+:8] <= 8'($urandom);
+      end
       if (pending[c] && done_at[c] == when) begin
         pending[c] = 0;
         adc_done[c] <= 1'b1;
@@ -81,6 +85,17 @@ module nbk_fe_bfm #(
       end
     end
   end
+
+  // A late_done_requests entry is when * 64 + channel: adc_done high in cycle
+  // `when` on a channel that may have no conversion running
+  function automatic bit late_done_due(int c, longint when);
+    foreach (late_done_requests[CHIP][i])
+      if (longint'(late_done_requests[CHIP][i]) == when * 64 + longint'(c)) begin
+        late_done_requests[CHIP].delete(i);
+        return 1;
+      end
+    return 0;
+  endfunction
 
   function automatic void clear();
     foreach (pending[c]) pending[c] = 0;
