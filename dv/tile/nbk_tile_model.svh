@@ -60,7 +60,7 @@ function automatic reg_access_t reg_access(logic [7:0] addr);
     NBK_REG_HOLDOFF, NBK_REG_SAMPLES, NBK_REG_CONV_TIMEOUT, NBK_REG_PERIOD,
     NBK_REG_INJ_TIME, NBK_REG_INJ_CODE, NBK_REG_INJ_MASK_LO, NBK_REG_INJ_MASK_HI,
     NBK_REG_CH_ENABLE_LO, NBK_REG_CH_ENABLE_HI, NBK_REG_TEST_PULSE, NBK_REG_RUN_ROOM,
-    NBK_REG_SCRATCH, NBK_REG_CH_SELECT: return REG_RW;
+    NBK_REG_SCRATCH, NBK_REG_CH_SELECT, NBK_REG_SYNC_BASE: return REG_RW;
     default: return REG_NONE;
   endcase
 endfunction
@@ -84,7 +84,7 @@ function automatic logic [31:0] reg_mask(logic [7:0] addr);
     NBK_REG_CH_SELECT: return 32'h3F;
     NBK_REG_WEIGHT, NBK_REG_LOCK_CFG, NBK_REG_PERIOD, NBK_REG_INJ_TIME, NBK_REG_INJ_MASK_LO,
     NBK_REG_INJ_MASK_HI, NBK_REG_CH_ENABLE_LO, NBK_REG_CH_ENABLE_HI,
-    NBK_REG_SCRATCH: return 32'hFFFF_FFFF;
+    NBK_REG_SCRATCH, NBK_REG_SYNC_BASE: return 32'hFFFF_FFFF;
     default: return 32'h0;
   endcase
 endfunction
@@ -126,9 +126,17 @@ class nbk_tile_model;
   // Time base per chip: syncs taken since its last reset
   sync_sent_t syncs [$];
   longint chip_reset_when [MAX_CHIPS];
+  longint release_when [MAX_CHIPS];  // first cycle out of a chip reset, when a test sets it
   int first_sync [MAX_CHIPS];        // index into syncs of the first sync taken, -1 if none
   int sync_guard;
   int stamp_skew = 0;   // bench self-check only: shifts every expected stamp
+
+  // SYNC_BASE of chip k at sync s, kept at index s * MAX_CHIPS + k
+  logic [31:0] sync_bases [int];
+  // Cycles from a SYNC's commit to chip k's load, where a test has measured them
+  int load_offset [int];
+  // High byte of the last time marker the controller saw from chip k
+  logic [7:0] marker_high [int];
 
   // Stimulus of the current window
   disc_edge_t discs [MAX_CHIPS][$];
@@ -166,6 +174,7 @@ class nbk_tile_model;
   record_t seen [MAX_CHIPS][$];
   record_t seen_errors [MAX_CHIPS][$];
   int unknown_source = 0;
+  int lost [MAX_CHIPS];     // records allowed to be lost and missing at the last compare
 
   // Hit buffer: overflow is predicted only where a test switches it on, with
   // buffer_slack cycles of other packets allowed ahead of a record's departure
@@ -189,7 +198,9 @@ class nbk_tile_model;
     chip_id[k] = NBK_CHIP_ID_DEFAULT;
     for (int a = 0; a < 256; a++) regs[k][a] = reg_reset(8'(a));
     chip_reset_when[k] = when;
+    release_when[k] = -1;
     first_sync[k] = -1;
+    marker_high.delete(k);
     for (int c = 0; c < NBK_NUM_CHANNELS; c++) busy_until[k][c] = 0;
     last_trig[k] = -1;
     mode_changes[k].delete();
@@ -267,6 +278,7 @@ class nbk_tile_model;
 
   function void note_sync(longint commit, logic [15:0] correction, logic [6:0] seq);
     syncs.push_back('{commit: commit, correction: correction, seq: seq});
+    note_sync_bases(syncs.size() - 1);
     for (int k = 0; k < num_chips; k++)
       if (first_sync[k] < 0 && regs[k][NBK_REG_ROUTE][3:0] != 0) first_sync[k] = syncs.size() - 1;
   endfunction
@@ -320,12 +332,127 @@ class nbk_tile_model;
     return s;
   endfunction
 
+  // Chip k's first cycle out of reset, where its tile time is 0 until the first sync
+  function void note_release(int k, longint when);
+    release_when[k] = when;
+  endfunction
+
   // Tile time of cycle `when`: the controller's count since the SYNC commit edge
   function logic [31:0] tile_time(int k, longint when, output bit known, output int epoch);
     int s = sync_at(k, when, known);
     epoch = (s < 0) ? 0 : (s - first_sync[k] + 1) % 4;
+    if (s < 0 && release_when[k] >= 0 && when >= release_when[k] &&
+        (first_sync[k] < 0 || when < syncs[first_sync[k]].commit)) begin
+      known = 1;
+      return 32'(when - release_when[k]) + 32'(stamp_skew);
+    end
     if (s < 0) return '0;
-    return 32'(syncs[s].correction) + 32'(when - syncs[s].commit) + 32'(stamp_skew);
+    return sync_base(k, s) + 32'(syncs[s].correction) + 32'(when - syncs[s].commit) +
+           32'(stamp_skew);
+  endfunction
+
+  function void note_sync_bases(int s);
+    for (int k = 0; k < num_chips; k++) sync_bases[s * MAX_CHIPS + k] = regs[k][NBK_REG_SYNC_BASE];
+  endfunction
+
+  function logic [31:0] sync_base(int k, int s);
+    if (s < 0 || !sync_bases.exists(s * MAX_CHIPS + k)) return '0;
+    return sync_bases[s * MAX_CHIPS + k];
+  endfunction
+
+  // Tile time of cycle `when` in the time base of sync s; s = -1 is the count
+  // from reset, whose offset of a few cycles only matters next to a 2^24 multiple
+  function logic [31:0] time_in_base(int k, int s, longint when);
+    if (s < 0) return 32'(when - chip_reset_when[k]);
+    return sync_base(k, s) + 32'(syncs[s].correction) + 32'(when - syncs[s].commit) +
+           32'(stamp_skew);
+  endfunction
+
+  function int epoch_of_base(int k, int s);
+    return (s < 0) ? 0 : (s - first_sync[k] + 1) % 4;
+  endfunction
+
+  function record_t time_marker(int k, logic [7:0] high, int epoch, longint when);
+    record_t r;
+    logic [40:0] payload = '0;
+    payload[NBK_TMK_HIGH_HI-8:NBK_TMK_HIGH_LO-8] = high;
+    payload[NBK_TMK_EPOCH_HI-8:NBK_TMK_EPOCH_LO-8] = 2'(epoch);
+    r.kind = NBK_KIND_CTRL;
+    r.bits = control_packet(k, NBK_SUB_TIME_MARKER, payload);
+    r.epoch = epoch;
+    r.when = when;
+    r.may_be_lost = 0;
+    r.trig = -1;
+    return r;
+  endfunction
+
+  // Markers of every 2^24 multiple that time base s reaches from cycle `from` to `to`
+  function void block_markers(int k, int s, longint from, longint to, longint when,
+                              ref record_t markers [$]);
+    logic [31:0] t;
+    longint c;
+    if (from > to) return;
+    if (s < 0) begin
+      if (to - chip_reset_when[k] >= 64'h100_0000 - 64)
+        fail($sformatf("model: chip %0d counts 2^24 cycles from reset without a sync, not modelled", k));
+      return;
+    end
+    t = time_in_base(k, s, from);
+    c = from + longint'((32'h100_0000 - {8'h0, t[23:0]}) % 32'h100_0000);
+    for (; c <= to; c += 64'h100_0000) begin
+      t = time_in_base(k, s, c);
+      markers.push_back(time_marker(k, t[31:24], epoch_of_base(k, s), (when >= 0) ? when : c));
+    end
+  endfunction
+
+  // Markers from the load edge `e` of sync s to `to`, after base `old` up to it:
+  // the old base's markers before e, the load's own marker and the new base's after it
+  function void load_markers(int k, int old, int s, longint from, longint e, longint to,
+                             ref record_t markers [$]);
+    logic [31:0] old_time = time_in_base(k, old, e);
+    logic [31:0] new_time = time_in_base(k, s, e);
+    block_markers(k, old, from, e - 1, syncs[s].commit - 1, markers);
+    if (new_time[23:0] == 0 || new_time[31:24] != old_time[31:24])
+      markers.push_back(time_marker(k, new_time[31:24], epoch_of_base(k, s), syncs[s].commit + 1));
+    block_markers(k, s, e + 1, to, -1, markers);
+  endfunction
+
+  // Time markers of chip k in this window. A chip loads a sync no earlier than
+  // 204 cycles after the SYNC's commit, plus 201 for every hop, and by the sync
+  // guard. Markers there are predicted only when every load edge in that range
+  // gives the same ones, or from the load edge a test has measured.
+  function void predict_time_markers(int k, ref record_t expected [$]);
+    longint last = now_edge();
+    longint from = window_start;
+    bit known;
+    int old = sync_at(k, window_start, known);
+    if (first_sync[k] >= 0 && old < 0 && window_start >= syncs[first_sync[k]].commit)
+      old = first_sync[k];
+    for (int s = (old < 0) ? first_sync[k] : old + 1; s >= 0 && s < syncs.size(); s++) begin
+      automatic longint lo = syncs[s].commit + 204 + 201 * depth[k];
+      automatic longint hi = syncs[s].commit + sync_guard;
+      automatic record_t first [$];
+      automatic bit same = 1;
+      if (load_offset.exists(k)) begin
+        lo = syncs[s].commit + load_offset[k];
+        hi = lo;
+      end
+      block_markers(k, old, from, lo - 1, -1, expected);
+      load_markers(k, old, s, lo, lo, hi, first);
+      for (longint e = lo + 1; e <= hi && same; e++) begin
+        automatic record_t other [$];
+        load_markers(k, old, s, lo, e, hi, other);
+        same = other.size() == first.size();
+        foreach (other[i]) if (same && other[i].bits != first[i].bits) same = 0;
+      end
+      if (!same)
+        fail($sformatf("model: chip %0d time markers at the load of sync %0d depend on its load edge",
+                       k, s));
+      foreach (first[i]) expected.push_back(first[i]);
+      old = s;
+      from = hi + 1;
+    end
+    block_markers(k, old, from, last, -1, expected);
   endfunction
 
   function logic [63:0] header(int k, logic [63:0] p);
@@ -1019,7 +1146,7 @@ class nbk_tile_model;
       if (known_delta)
         payload[NBK_SMK_DELTA_HI-8:NBK_SMK_DELTA_LO-8] =
           32'(syncs[i].correction) - 32'(syncs[i-1].correction) +
-          32'(syncs[i-1].commit - syncs[i].commit);
+          32'(syncs[i-1].commit - syncs[i].commit) + sync_base(k, i) - sync_base(k, i - 1);
       payload[NBK_SMK_SEQ_HI-8:NBK_SMK_SEQ_LO-8] = syncs[i].seq;
       payload[NBK_SMK_EPOCH_HI-8:NBK_SMK_EPOCH_LO-8] = 2'(epoch);
       r.kind = NBK_KIND_CTRL;
@@ -1031,6 +1158,7 @@ class nbk_tile_model;
       r.trig = -1;
       expected.push_back(r);
     end
+    predict_time_markers(k, expected);
     expected.sort(x) with (x.when);
 
     if (readout == NBK_READOUT_STREAM) return;
@@ -1129,6 +1257,21 @@ class nbk_tile_model;
            packet_crc(s.kind, s.bits) == s.bits[7:0];
   endfunction
 
+  function logic [31:0] full_stamp(int k, longint when);
+    bit known;
+    int epoch;
+    return tile_time(k, when, known, epoch);
+  endfunction
+
+  // The controller's 32-bit stamp: the last time marker's high byte over the 24 stamp bits
+  function void check_rebuilt_stamp(int k, string what, logic [23:0] stamp, logic [31:0] expected,
+                                    record_t r);
+    logic [7:0] high = marker_high.exists(k) ? marker_high[k] : 8'h0;
+    check({high, stamp} == expected,
+          $sformatf("%s: chip %0d stamp rebuilt as %08h after the last time marker, expected %08h: %s",
+                    what, k, {high, stamp}, expected, packet_str(r.kind, r.bits)));
+  endfunction
+
   function bit is_time_marker(record_t r);
     return r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_TIME_MARKER;
   endfunction
@@ -1143,6 +1286,7 @@ class nbk_tile_model;
     int trig_of [logic [65:0]];
     bit lossable [logic [65:0]];
     int last_hit_index [int];
+    logic [31:0] stamp_of [logic [65:0]];
     int checked = 0;
     int epoch;
     int marker_index = 0;
@@ -1162,6 +1306,7 @@ class nbk_tile_model;
       if (!pending.exists(key)) pending[key] = 0;
       pending[key]++;
       epoch_of[key] = expected[i].epoch;
+      stamp_of[key] = full_stamp(k, expected[i].when);
       trig_of[key] = expected[i].trig;
       lossable[key] = expected[i].may_be_lost;
     end
@@ -1221,14 +1366,21 @@ class nbk_tile_model;
             check(epoch_of[key] == epoch,
                   $sformatf("%s: chip %0d drop run of epoch %0d seen in epoch %0d: %s", what, k,
                             epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+            check_rebuilt_stamp(k, what, first, stamp_of[key], r);
           end else begin
             fail($sformatf("%s: chip %0d unexpected drop run: %s", what, k,
                            packet_str(r.kind, r.bits)));
           end
+        end else if (sub == NBK_SUB_TIME_MARKER && marker_index < markers.size() &&
+                     same_packet(markers[marker_index], r)) begin
+          marker_index++;
+          checked++;
+          marker_high[k] = r.bits[NBK_TMK_HIGH_HI:NBK_TMK_HIGH_LO];
         end else if (sub == NBK_SUB_TIME_MARKER && r.bits[48:39] == '0 &&
                      (first_sync[k] < 0 || window_first_sync <= first_sync[k])) begin
           // The tile time starts at 0 after reset: its marker may leave before the first sync
           $display("[%0t] chip %0d: time marker of tile time 0 after reset", $time, k);
+          marker_high[k] = '0;
         end else begin
           fail($sformatf("%s: chip %0d unexpected packet: %s", what, k, packet_str(r.kind, r.bits)));
         end
@@ -1267,6 +1419,7 @@ class nbk_tile_model;
           check(epoch_of[key] == epoch,
                 $sformatf("%s: chip %0d hit of epoch %0d seen in epoch %0d: %s", what, k,
                           epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+          check_rebuilt_stamp(k, what, stamp, stamp_of[key], r);
           if (r.kind == NBK_KIND_TAG) last_hit_index[trig_of[key]] = i;
         end else begin
           fail($sformatf("%s: chip %0d unexpected or duplicated hit: %s", what, k,
@@ -1275,17 +1428,20 @@ class nbk_tile_model;
       end
     end
 
+    lost[k] = 0;
     foreach (pending[key])
       if (pending[key] > 0 && !lossable[key])
         fail($sformatf("%s: chip %0d missing %0d x %s", what, k, pending[key],
                        packet_str(key[65:64], key[63:0])));
+      else if (pending[key] > 0)
+        lost[k] += pending[key];
     for (int j = marker_index; j < markers.size(); j++)
-      fail($sformatf("%s: chip %0d missing sync marker: %s", what, k,
+      fail($sformatf("%s: chip %0d missing marker: %s", what, k,
                      packet_str(markers[j].kind, markers[j].bits)));
     foreach (summaries[j])
       fail($sformatf("%s: chip %0d missing summary: %s", what, k,
                      packet_str(summaries[j].kind, summaries[j].bits)));
-    $display("%s: chip %0d matched %0d of %0d records, %0d sync markers, %0d error reports", what,
+    $display("%s: chip %0d matched %0d of %0d records, %0d markers, %0d error reports", what,
              k, checked, seen[k].size(), marker_index, seen_errors[k].size());
     foreach (seen_errors[k][i])
       $display("%s: chip %0d error report class %0d source %0d count %0d", what, k,
