@@ -1,6 +1,6 @@
 # Nobeoka-ROC build and test entry points
 #
-#   make lint test elab mutants formal   what CI runs
+#   make lint test elab mutants formal coverage   what CI runs
 #   make test T="name ..."        run only the named tests
 #   make coverage                 line and branch coverage of rtl/
 #   make model                    Murphi models in model/*.m
@@ -235,6 +235,11 @@ list-tests:
 
 # Line and branch coverage of rtl/ over every test, from benches built apart
 # from the plain ones. Checkers do not count.
+# Checkers are assertions, not design. nbk_chip and nbk_merge_group hold only
+# instances and continuous assignments, for which Verilator makes no line or
+# branch points, so they would show as never simulated.
+COVERAGE_EXCLUDE := *_checker.sv rtl/top/nbk_chip.v rtl/hitpath/nbk_merge_group.v
+
 coverage:
 	@$(MAKE) --no-print-directory test COVERAGE=1 || true
 	@mkdir -p $(BUILD)/cov
@@ -243,7 +248,7 @@ coverage:
 	if [ -z "$$data" ]; then echo "coverage: FAILED, no coverage data"; exit 1; fi; \
 	$(VERILATOR_COVERAGE) --write $(BUILD)/cov/merged.dat $$data
 	@$(PYTHON) scripts/coverage_summary.py $(BUILD)/cov/merged.dat --root rtl/ \
-	  --exclude '*_checker.sv' --goal $(COVERAGE_GOAL)
+	  $(foreach file,$(COVERAGE_EXCLUDE),--exclude '$(file)') --goal $(COVERAGE_GOAL)
 
 # Murphi models, each cut off after five minutes
 MODELS ?= $(wildcard model/*.m)

@@ -215,7 +215,7 @@ README lists it.
        executed and their replies wait, later ones are refused and counted
        in ``HOLD_REFUSED``, and the releasing write is always executed, its
        reply leaving ahead of the held replies.
-     - ``config_design_hold`` (unit level, with a model of the router's hold). Tile test not yet written.
+     - ``config_design_hold`` (unit level, with a model of the router's hold), ``tile_route_hold_commands`` (eight commands to a held chip in mid-traffic on the 2 x 2 tile).
    * - 24
      - After a relock or a soft link reset, one new probe did not restore
        exact alignment, because the two ends' drift counters no longer
@@ -227,7 +227,7 @@ README lists it.
        end takes the far end's drift count as its own, and a port with a
        good delay ignores a stale far end's reply, so one probe from each
        stale end restores alignment when both directions have equal delay.
-     - ``timing_design_stale`` (unit level, relock and soft link reset of the own end and a stale far end's reply to a good port). ``tile_repick_relock`` (a relock, one probe and a sync, 0 ticks on every chip) and ``tile_link_reset`` (a soft link reset of both ends, probes from both ends) on the 2 x 2 tile.
+     - ``timing_design_stale`` (unit level, relock and soft link reset of the own end and a stale far end's reply to a good port). ``tile_repick_relock`` (a relock, one probe and a sync, 0 ticks on every chip) and ``tile_link_reset`` (a soft link reset of both ends, probes from both ends) and ``tile_route_stale_probe`` (a relock of the controller's link from either end, one probe, 0 ticks) on the 2 x 2 tile.
    * - 25
      - The router tests of the route model's counterexamples 3 and 6 expected
        rules that the specification did not state. Test 3 counted a data

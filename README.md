@@ -40,7 +40,8 @@ the block through `include/nbk_regs.h`.
   upstream choice, weighted round-robin, command flooding, hop count, hold,
   ordered route change and failover with a flush marker.
 - Timing unit with probes that cancel both ends' drift, sync with
-  correction, trigger time, first-copy acceptance and forwarding.
+  correction and a programmable base (`SYNC_BASE`), trigger time,
+  first-copy acceptance and forwarding.
 - Register file with counters, the default-ID bootstrap and the flat
   front-end configuration bus.
 
@@ -62,7 +63,7 @@ the block through `include/nbk_regs.h`.
 The test command, run by CI:
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal coverage
 ```
 
 | target | what it does |
@@ -73,7 +74,7 @@ make lint test elab mutants formal
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv`, a deliberate test bug, to a copy of the RTL and runs its test there, which must fail; `rtl/` itself is never changed |
 | `make model` | Rumur on `model/*.m` (outside CI; installs the `rumur` package if missing) |
 | `make formal` | SymbiYosys proofs of `formal/`, bounded at the depths their `.sby` files give (about 4 minutes) |
-| `make coverage` | line and branch coverage of `rtl/` (outside CI) |
+| `make coverage` | every test again with line and branch coverage of `rtl/`, which must reach 90% of each |
 | `make synth`, `make pnr`, `make gl-sim` | synthesis and timing, unit-by-unit layout, gate-level check (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
@@ -93,6 +94,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | gate-level netlist at 8 channels, from X | outputs known after reset, clean idle links | passes | `make gl-sim` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
+| line and branch coverage of `rtl/`, whole suite | 90% each | 98.8% of lines (1,452 of 1,470), 98.8% of branches (743 of 752) | `make coverage` |
 | router exactly once, merge order, matcher once | proved at small sizes | bounded to depths 11, 11 and 14, no counterexample | `make formal` |
 | time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound) | `make align-target` |
@@ -162,16 +164,13 @@ test or a weakness, with its reason.
   state only when every head leaves within a band after it is releasable, so
   the burst test narrows that band to the 4 cycles the loss-free rate implies
   at its spacing.
-- `tile_bitflips` is registered as a known failure. It passes on random
-  initial states 1, 2, 3 and 5 and fails on 4 and 7, where the chip's
-  `CODE_ERR` + `DISP_ERR` grow by 12 and the test's line monitor counts 14,
-  without any loss of lock. The monitor sets the running disparity after a
-  code error from the balance of the whole code-group, where IEEE 802.3
-  clause 36 takes it sub-block by sub-block as the receiver does, so the two
-  disagree on the disparity error that follows. After a realignment the
-  monitor also drops the character in progress at the old alignment, which
-  the specification (Lock) says is still decoded. The monitor is the part to
-  fix.
+- The tile's line monitors take a realigning comma as known from its
+  seventh bit and still decode the character in progress at the old
+  alignment. The specification does not say in which cycle a realignment
+  happens, and `tile_bitflips` agrees with the chip on random initial
+  states 1 to 8. Where decoding the whole code-group and decoding it sub-block
+  by sub-block give different verdicts, the port tests compare only the sum
+  of `CODE_ERR` and `DISP_ERR`.
 - The first character after a chip reset or a soft link reset is always an
   IDLE, so a K-group or a XON or XOFF that is due at that boundary waits one
   character. Each soft link reset costs the far receiver 3 to 5 code or
@@ -199,10 +198,12 @@ test or a weakness, with its reason.
   (`DELAY.stale`) restores exact alignment only if the two directions of the
   link have equal delay at that probe, and a picker move between the PROBE's
   arrival and the reply's arrival spoils it (`DELAY.asym` may flag it). The
-  rule is tested at unit level only (`timing_design_stale`). The tile
-  controller model still computes delays with the reset-only rule and does
-  not read the stale flag in the turnaround, and no tile test covers the
-  stale rule yet.
+  rule is tested at unit level (`timing_design_stale`) and on the tile by
+  `tile_route_stale_probe`, which covers a relock of the controller's link
+  only, with equal delays both ways. A soft link reset, a picker move
+  between PROBE and reply and a probe between two stale ends are not
+  covered on the tile, and the controller model has no soft link reset of
+  its own end.
 - The tile reference model covers periodic forced triggers only for a
   power-of-two `PERIOD`. The specification does not give the `adc_start`
   cycle of a periodic sequence, and the model expects it in the cycle after
@@ -210,33 +211,73 @@ test or a weakness, with its reason.
   releasable and reports a drop decision inside that band as undecidable, so
   the drop-run tests keep their hits clear of it. A cross trigger from an
   edge that its own channel ignored is also reported as undecidable, because
-  the specification does not say whether such an edge fans out. Buffer runs,
-  stale epochs and 2^24 time markers are not modelled.
+  the specification does not say whether such an edge fans out.
+- Hit-buffer overflow and stale epochs are predicted by the model only when
+  a test asks for it (`tile_buffer_full`, `tile_buffer_stale`). The model
+  stops with "not modelled" at a saturating buffer run, a channel drop run
+  reaching a full buffer, a marker while a buffer run is pending and a drop
+  run in a stale epoch, which no test reaches. When a buffered record
+  leaves is estimated (one record a cycle once decidable, 400 cycles a hop
+  for every packet sent), and a state inside that band is reported as
+  undecidable. It counts one `BUFFER_DROP` event per dropped hit and one
+  `STALE_EPOCH` event per stale record, and the tests use single-sample hits
+  only, where the readings agree. `tile_buffer_full` fills the root chip's
+  buffer in triggered readout with `RUN_ROOM` at its reset value. The same
+  test in combined readout (`+combined=1`) takes about 760,000 more cycles
+  and is run only by hand.
 - The counter checks of `tile_modes_counters` are exact for `PKT_IN` and
-  `PKT_OUT` only on a quiet tile with one command at a time, check
+  `PKT_OUT` only on a quiet tile with one command at a time and check
   `KCHAR_OUT` only against a bound of one flow-control character per 128
-  characters, and see every error counter and `XOFF_TIME` only at zero,
-  since nothing is injected there. Error counters under injected flips are
-  checked by `tile_bitflips` only.
-- `tile_modes_port_test` runs PRBS on both ends of every link of the tree
-  and loopback on the controller's link, each ending by itself, but it
-  checks the flips only for having been counted as PRBS or code errors at
-  all, not for the exact number of PRBS errors. PRBS on the links outside
-  the tree and loopback between chips are not tested.
-- Tile tests not yet written for the modes and counters: a counter wrap
-  inside a trigger window and a 2^24 marker next to hits of equal stamp
-  (both need more than 2^24 simulated cycles), a full hit buffer with
-  triggers in flight, and the soft link reset of a single port and the
-  chip reset of one chip in mid-traffic, each followed by an access in the
-  first cycle after it ends. `tile_chip_reset` resets one chip in
-  mid-traffic and sends it a command in the first cycle after the release,
-  but that command reaches the chip only after the line delays.
+  characters. `XOFF_TIME` is seen only at zero and `FIFO_OVERFLOW` is never
+  moved on the tile, because every far end obeys XOFF and resends it, so
+  the overflow event is tested at the router only (`router_fifo_threshold`).
+  Back-to-back failovers are likewise tested at unit level only
+  (`router_design_failover_link`), one failover at a time on the tile. The error counters
+  (`CODE_ERR`, `DISP_ERR`, `CRC_ERR`, `FIELD_ERR`, `PRBS_ERR`, `ABORT`,
+  `LOCK_LOSS`) are checked exactly against independent line watchers under
+  injected flips and a cut line by `tile_ports_prbs`, `tile_ports_loopback`
+  and `tile_ports_counters`. Flips on the controller's own link are made in
+  the controller's transmitted code, in bits a to d only.
+- The port tests take PRBS readings the specification leaves open: an IDLE
+  does not advance the sequence and the wrong bits of a reseeding character
+  are counted. A port's PRBS window is taken from its own transmitter, from
+  the mode's first IDLE to the first character after it, so a data
+  character arriving within one character of a mode change could be counted
+  differently by the chip.
+- A hit whose edge falls in the first cycle after a chip reset is checked
+  through its `adc_start`, `CH_HITS` and the `TIME` register, not through its
+  stamp. The chip has no upstream port until it is bootstrapped again, and
+  its local packets are discarded until then, as the specification states.
+- `tile_resets_link` finds the start of a soft link reset from the fall of
+  `link_tx` into a low run longer than 8b10b allows, which is exact only
+  when the fall is off the bit grid. The far end's character therefore
+  reached the first cycle after the reset exactly in only some of the runs
+  (east 1 of 4, south 2 of 4, north 3 of 4). To place it, the line into the
+  port is lengthened during the reset to up to 39 cycles, beyond the
+  specification's 13, and stepped back one cycle at a time before the next
+  probe. K-groups dropped during a soft link reset and probe requests to a
+  port in reset are not tested, and loss below a reset port is checked
+  against a bound, not an exact count. Only chip 0's ports (soft reset) and
+  chips 3 and 1 (chip reset) are exercised.
+- `tile_time_marker` finds the root chip's sync load edge from the markers
+  the chip produces, by a search over `SYNC_BASE`, because the
+  specification places the load only relative to the field check. The model
+  predicts markers next to a sync load only when every load edge in its
+  range gives the same markers, or after that search, and a count from
+  reset that reaches 2^24 without a sync is not modelled. The 32-bit stamp
+  rebuild uses the last marker seen in a compared window, so a marker that
+  arrives between two windows is missed. `tile_time_wrap` uses the reset
+  `PRE` and `POST`, one window across the wrap in each of triggered and
+  combined readout, and its exact-L trigger is accepted at the root only.
+  Time markers at a full hit buffer are not tested.
 - The route tests run in `make test` on the 2 x 2 tile (`tile_route_change`,
   `tile_failover`, `tile_trig_route`, `tile_repick_relock`). Their 4 x 4
   versions in `make route-target` pass, run from that bench.
   `tile_long_route`, the 19-hop route on the 2 x 10 tile with the hop limit
-  raised, had not finished after 40 minutes on a loaded machine when this
-  was written, so a route longer than 15 hops has no result yet. The
+  raised, has no result, so a route longer than 15 hops is untested. On a
+  loaded machine one C++ unit of the 2 x 10 bench alone compiled for over 40
+  minutes, and the runs were stopped before the test itself started, so
+  where its earlier run spent its time is not known. The
   failover loss check lets a packet be lost only when an independent
   receiver on the chip's own transmitter saw it still on the dead line at the
   cut or starting after it, and it expects the old parent's `ABORT` to count
@@ -244,14 +285,16 @@ test or a weakness, with its reason.
   the chip starts on the dead line before either receiver has lost lock is
   not covered by the specification's count rule, and the test allows it to be
   lost without a count.
-- `tile_hop_loop` fails (known failure) because of the test, not the chip:
-  the loop of command masks it closes makes its own later writes reach a chip
-  on two paths, so a write is executed twice and its second reply is reported
-  as unexpected. The hop-count kill itself is tested at the router
-  (`router_hop_kill`).
-- `tile_hop_loop` predicts `HOP_KILL` only for a command that has at least
-  one port to be forwarded on. The specification does not say whether a
-  command over the hop limit with no forwarding port is counted.
+- `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
+  one port to be forwarded on, which is all the 2 x 2 loop has. The
+  specification does not say how a command over the hop limit with no port
+  or several ports to be forwarded on is counted. Broadcasts executed at the
+  limit are not tested on the tile.
+- The ordered route change of the specification opens the new parent's
+  `COMMAND_MASK` before the releasing write. A copy of that write through
+  the new parent can then be executed a second time after `CMD_ENABLE` has
+  moved. The tile bench's route change discards such a second reply, and
+  `tile_route_hold_commands` opens the mask after the release instead.
 - The channel controller's only unit test was written with its RTL, so it is
   not an independent check.
 - An injection that fires while a channel still holds an earlier one
@@ -266,10 +309,12 @@ test or a weakness, with its reason.
   with the same flag as its waiting summary, the bench takes the first one
   to leave as the older, so it would report a false missing summary if the
   older was the one lost. No matcher test reaches that case.
-- Commands during hold are tested at unit level only
-  (`config_design_hold`, with a model of the router's hold). No tile test
-  sends commands to a held chip yet. A releasing write whose predecessor's
-  reply has not left (a failover right after a release) replaces that reply.
+- `tile_route_hold_commands` sends eight commands to a held chip in
+  mid-traffic and checks which are executed, the replies and
+  `HOLD_REFUSED`, for one hold. Replies left from an earlier hold and a
+  releasing reply replaced by a failover are tested at unit level only
+  (`config_design_hold`). A releasing write whose predecessor's reply has
+  not left (a failover right after a release) replaces that reply.
 - Timing at 64 MHz is met before layout only, so it is not signed off.
   `make synth` times the 64-channel netlist on an ideal clock with the
   library's wire-load estimates, after `repair_design` has buffered it.
@@ -306,8 +351,10 @@ test or a weakness, with its reason.
   12 did not finish within the ten minutes allowed for it. The merge harness
   also assumes that a new head is less than a quarter of the 10-bit time
   range old, because a stamp half the range away compares older both ways.
-- `make coverage` is not yet part of CI, and coverage has not been measured
-  on the whole suite, so the 90% line and branch goal is not shown.
+- `make coverage` has no cover points of a test plan, only line and branch
+  coverage. It leaves out the bound checkers, and `nbk_chip` and
+  `nbk_merge_group`, which hold only instances and continuous assignments
+  and so have no coverage points.
 - The SymbiYosys checks are bounded, not full proofs: `router_once` to depth
   11, `merge_order` to depth 11 (16 channels, 10-bit time), `matcher_once`
   to depth 14 (18-bit time, one epoch). k-induction and PDR did not close.
