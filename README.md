@@ -129,12 +129,14 @@ test or a weakness, with its reason.
   along one path stay in order, but for a moment two such chips are
   reachable, which the specification's bootstrap rule forbids when read
   literally.
-- CI is not back to about ten minutes. A clean `.ci/run` took 30 minutes
-  on the 8-core development machine, which was also building and running the
-  4 x 4 and 2 x 10 target benches at the time, so the figure is an upper
-  bound but the aim is not shown. The tile benches (2 x 2 at 64 channels and
-  4 x 4 at 8 channels) take about 5.5 minutes each to build, and the longest
-  tile tests several minutes each under that load.
+- CI misses its half-hour aim. A clean `.ci/run` (lint, 114 tests, elab,
+  30 of 30 mutants killed, three bounded proofs and coverage) took 51
+  minutes on the 8-core development machine: about 21 for `make test`, 10
+  for `make mutants` and `make formal`, and 27 for `make coverage`, which
+  builds every bench again with coverage and runs every test a second time.
+  The tile benches (2 x 2 at 64 channels and 4 x 4 at 8 channels) take
+  about 5.5 minutes each to build, and the longest tile tests take 3 to 5
+  minutes each.
 - The tile benches compile the chip flat, with every unit's bound checker.
   The testbench module's own C++, about 20 MB because Verilator inlines the
   test tasks at every call, is compiled at -O0 (`dv/tile/tile_build.mk`),
