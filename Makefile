@@ -256,7 +256,7 @@ LONG_TESTS := tile_align_4x4 tile_modes_counters tile_modes_combined tile_modes_
   tile_link_reset tile_bitflips tile_backpressure tile_modes_periodic tile_align tile_hop_loop \
   tile_modes_exact_latency tile_chip_reset tile_repick_relock tile_sync_pending \
   tile_route_stale_probe tile_probe_step
-LONG_BENCHES := tile_2x10 tile_4x4 tile_2x2
+LONG_BENCHES := tile_2x10 tile_4x4 tile_2x2 tile_2x2_8
 tests_on = $(foreach test,$(2),$(if $(filter $(1),$(TEST_$(test)_BENCH)),$(test)))
 LONG_BENCH_TESTS := $(foreach bench,$(LONG_BENCHES),$(call tests_on,$(bench),$(SELECTED_TESTS)))
 QUEUED_TESTS := $(filter $(LONG_BENCH_TESTS),$(LONG_TESTS)) \

@@ -82,6 +82,16 @@ TESTS += tile_link_reset
 TEST_tile_link_reset_BENCH := tile_2x2
 TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
 
+# The 2 x 2 tile with 8 channels a chip, for tests whose subject does not
+# depend on the channel count
+BENCHES += tile_2x2_8
+BENCH_tile_2x2_8_F := dv/tile/tile.f
+BENCH_tile_2x2_8_TOP := nbk_tile_tb
+BENCH_tile_2x2_8_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=2 -GNCH=8 $(TILE_REDUCED_FLAGS)
+BENCH_tile_2x2_8_OPT := -O1
+BENCH_tile_2x2_8_MK := dv/tile/tile_build.mk
+BENCH_tile_2x2_8_MAIN := $(TILE_MAIN)
+
 # Alignment target: 50 draws on a 4x4 tile and on a 2x10 tile
 BENCHES += tile_4x4
 BENCH_tile_4x4_F := dv/tile/tile.f
