@@ -37,8 +37,9 @@ if {[llength $outputs] > 0} {
 # it has passed through logic since it left a flop. The driving unit must
 # deliver it by then and the receiving unit has the rest of the period, so a
 # path across any number of units adds up to one period at most. Depth 0 is
-# a flop output. The one gate of top-level glue on the port resets and on
-# port_up belongs to no unit and is left out of the budget. The table lists the unit outputs not driven from a
+# a flop output. A gate of top-level glue counts as one more unit, so the
+# port resets and port_up, which pass one gate after their flops, settle at
+# depth 1. The table lists the unit outputs not driven from a
 # flop and the inputs they feed, and make unit-ports checks it against the
 # RTL. Every other unit port has depth 0. An output whose receivers end in
 # flops may be given a later depth than its logic has, at both ends, because
@@ -73,11 +74,12 @@ set logic_ports {
   }
   nbk_link_rx {
     output 1 {prbs_error_event}
+    input 1 {rst}
   }
   nbk_link_tx {
-    output 1 {s_reply_ready s_sync_ready s_trig_ready}
-    output 2 {s_pkt_ready s_probe_all_ready s_probe_ready xoff_wait}
-    input 1 {s_pkt_data s_pkt_kind s_pkt_pending s_probe_valid s_reply_arrival}
+    output 2 {s_pkt_ready s_probe_all_ready s_probe_ready s_reply_ready s_sync_ready s_trig_ready
+      xoff_wait}
+    input 1 {rst s_pkt_data s_pkt_kind s_pkt_pending s_probe_valid s_reply_arrival}
     input 3 {s_pkt_valid}
   }
   nbk_matcher {
@@ -102,8 +104,8 @@ set logic_ports {
   }
   nbk_timing {
     output 1 {drift_status m_probe_valid m_reply_arrival m_tmark_valid}
-    input 1 {m_reply_ready m_sync_ready m_trig_req_ready}
-    input 2 {m_probe_all_ready m_probe_ready}
+    input 1 {port_up}
+    input 2 {m_probe_all_ready m_probe_ready m_reply_ready m_sync_ready m_trig_req_ready}
   }
 }
 

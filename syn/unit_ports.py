@@ -88,8 +88,8 @@ def unit_outputs(module):
 
 
 def connections(top, modules):
-    """Per unit input port: the unit output ports that reach it, through
-    any top-level glue."""
+    """Per unit input port: the unit output ports that reach it, each with
+    1 if the path passes top-level glue and 0 if it is a plain wire."""
     drivers = output_drivers(top)
     feeds = collections.defaultdict(set)
     for cell in top["cells"].values():
@@ -99,22 +99,23 @@ def connections(top, modules):
         for port, direction in cell["port_directions"].items():
             if direction != "input":
                 continue
-            stack = list(cell["connections"][port])
+            stack = [(bit, 0) for bit in cell["connections"][port]]
             seen = set()
             while stack:
-                bit = stack.pop()
-                if isinstance(bit, str) or bit in seen or bit not in drivers:
+                bit, glue = stack.pop()
+                if isinstance(bit, str) or (bit, glue) in seen or bit not in drivers:
                     continue
-                seen.add(bit)
+                seen.add((bit, glue))
                 _, source = drivers[bit]
                 if source["type"] in modules:
                     for source_port, bits in source["connections"].items():
                         if bit in bits and source["port_directions"][source_port] == "output":
-                            feeds[(receiver, port)].add((unit_name(source["type"]), source_port))
+                            feeds[(receiver, port)].add(
+                                (unit_name(source["type"]), source_port, glue))
                 else:
                     for source_port, direction in source["port_directions"].items():
                         if direction == "input":
-                            stack.extend(source["connections"][source_port])
+                            stack.extend((next_bit, 1) for next_bit in source["connections"][source_port])
     return feeds
 
 
@@ -165,7 +166,8 @@ def main():
             outputs[unit_name(name)][port] = (known[0] | kinds, known[1] | inputs)
     feeds = connections(top, modules)
 
-    # Depth: units passed through logic since the last flop
+    # Depth: units passed through logic since the last flop. A gate of
+    # top-level glue belongs to no unit, so it counts as one more unit.
     depth = {}
 
     def output_depth(unit, port, path=()):
@@ -181,7 +183,8 @@ def main():
         return depth[(unit, port)]
 
     def input_depth(unit, port, path=()):
-        return max([output_depth(u, p, path) for u, p in feeds.get((unit, port), ())] or [0])
+        return max([output_depth(u, p, path) + glue for u, p, glue in feeds.get((unit, port), ())]
+                   or [0])
 
     found = {}
     print("Unit outputs not driven from a flop (depth, inputs read)")
@@ -193,13 +196,14 @@ def main():
                 inputs = sorted(outputs[unit][port][1])
                 print(f"  {unit}.{port} {level} {' '.join(inputs) or '-'}")
     print()
-    print("Paths between units that leave such an output (depth)")
+    print("Paths between units that leave such an output or pass top-level glue (depth)")
     for (unit, port), sources in sorted(feeds.items()):
-        for source_unit, source_port in sorted(sources):
-            level = output_depth(source_unit, source_port)
+        for source_unit, source_port, glue in sorted(sources):
+            level = output_depth(source_unit, source_port) + glue
             if level:
                 found[(unit, "input", port)] = max(level, found.get((unit, "input", port), 0))
-                print(f"  {source_unit}.{source_port} -> {unit}.{port} {level}")
+                through = " through top-level glue" if glue else ""
+                print(f"  {source_unit}.{source_port} -> {unit}.{port} {level}{through}")
     print()
 
     # A later budget than the depth gives is allowed on an output whose
@@ -210,7 +214,9 @@ def main():
     for (unit, direction, port), budget in table.items():
         if direction != "output" or budget <= found.get((unit, direction, port), 0):
             continue
-        receivers = [key for key, sources in feeds.items() if (unit, port) in sources]
+        receivers = [key for key, sources in feeds.items()
+                     if any((source_unit, source_port) == (unit, port)
+                            for source_unit, source_port, _ in sources)]
         if receivers and all(
                 table.get((receiver, "input", name)) == budget and
                 not any(name in inputs for _, inputs in outputs[receiver].values())
