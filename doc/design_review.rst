@@ -6,7 +6,7 @@ the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
-form. "Not yet" means the covering test does not exist yet, and the
+form, and row 28 is a case that no tile test had reached. "Not yet" means the covering test does not exist yet, and the
 README lists it.
 
 .. list-table::
@@ -266,3 +266,17 @@ README lists it.
        is the first character in normal mode after a test mode of 127
        characters or more.
      - ``link_prbs``, ``link_loopback``.
+   * - 28
+     - A far end that ignores XOFF, such as a faulty neighbour, overflows a
+       chip's data FIFO. Every far end on the tile obeys XOFF, so the drop at
+       a full FIFO, its ``FIFO_OVERFLOW`` count and the chip's FIFO_OVERFLOW
+       report had never been run with whole chips, and other sources' packets
+       were never checked while a FIFO overflowed.
+     - medium
+     - No design change. The tile bench has a packet source that ignores
+       XOFF on the last chip's free south port, and a test sends it into a
+       blocked upstream path. It expects the chip to drop exactly the
+       packets that the specification drops, to count and report them, and
+       to lose nothing of the other sources, and the current design passes.
+     - ``tile_queue_overflow`` (a burst of 40 packets while the controller
+       holds XOFF, on the 2 x 2 tile with 8 channels a chip).

@@ -95,7 +95,8 @@ whether a point was reached and by which tests.
        PACKET_ABORT), ``tile_hop_loop`` (HOP_KILL), ``tile_failover``
        (CODE, LOCK_LOST), ``tile_resets_link`` (FAILOVER),
        ``tile_buffer_stale`` (STALE_EPOCH), ``tile_ports_prbs`` (PRBS),
-       ``tile_modes_counters`` (TRIGGER)
+       ``tile_modes_counters`` (TRIGGER), ``tile_queue_overflow``
+       (FIFO_OVERFLOW)
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,
@@ -131,6 +132,9 @@ whether a point was reached and by which tests.
    * - trigger exactly L ticks after its stamp
      - ``c_trigger_age_equals_latency``
      - ``tile_modes_exact_latency``, ``matcher_exact_L``
+   * - data FIFO overflow from a far end that ignores XOFF
+     - ``cg_error_class.class_code.fifo_overflow``
+     - ``tile_queue_overflow``
 
 The route points are taken when the upstream port changes. A change by a
 ``ROUTE`` write or by failover is *in flight* when the old port's
@@ -156,6 +160,25 @@ A sync meets hits in the channel FIFOs only if the root loads it within
 its commit, and an edge after the commit has no tile time the model can
 predict, so ``tile_time_wrap`` raises ``HORIZON`` to 1000 for its first
 phase and puts the edges in the 40 cycles before the commit.
+
+Every far end on the tile obeys XOFF, so ``tile_queue_overflow`` adds one
+that does not, a packet source on the free south port of the last chip of
+the 2 x 2 tile with 8 channels a chip. It sends hit packets of its own source
+ID (100) with a sequence number in the stamp. While the
+controller holds XOFF, it sends 40 packets back to back, so the chain of
+FIFOs up to the root fills, the chip sends it XOFF and its port's data FIFO
+fills to eight. With nothing draining, every later packet must be dropped.
+The test counts the packets that left the chip before the release on the
+line monitor of its upstream link, and expects exactly those and the next
+eight to reach the controller, once each and in order. ``FIFO_OVERFLOW`` of
+the port must equal the number of packets that did not arrive, and the chip's FIFO_OVERFLOW
+error reports (source 2, hop count of the chip's depth) must add up to it.
+A ``FIFO_LEVEL`` read sent during the block must return eight, and every
+other port's ``FIFO_OVERFLOW`` must stay at zero. The other chips' hits are
+compared with the model as in every tile test. The chip's own hits are
+placed before the block, so that only the added source competes for its
+upstream port while the FIFO fills, which keeps the dropped packets a
+contiguous run.
 
 Flow control
 ~~~~~~~~~~~~
@@ -206,11 +229,6 @@ summary flags an excluded point that a test does reach.
        (``make throughput-target``, outside ``make coverage``) sends buffer
        runs from the root and deepest chips and checks them against the
        model.
-   * - ``cg_error_class.class_code.fifo_overflow``
-     - Flow control prevents a queue overflow in normal operation (interface
-       specification, Router, Queues), and no tile test forces one. Only a
-       chip's own reports count, and the router tests that count
-       ``FIFO_OVERFLOW`` build no chip.
    * - ``cg_error_class.class_code.run_saturated``
      - A drop run saturates only at 1023 hits or a span of 2^17 - 1 ticks,
        or when a marker meets a pending buffer run with one entry free

@@ -42,6 +42,11 @@ module nbk_ctl_bfm #(
   bit reply_enable = 1;
   bit verbose = 0;
 
+  // A far end that ignores XOFF keeps starting packets, and counts those it
+  // started while the chip's last flow state was XOFF
+  bit ignore_xoff = 0;
+  int packets_past_xoff = 0;
+
   // A passive end only listens, and only while rx_active is set
   bit rx_active = !PASSIVE;
 
@@ -226,9 +231,10 @@ module nbk_ctl_bfm #(
       return packet_chars.pop_front();
     end
 
-    if (tx_bits_q.size() > 0 && far_xon) begin
+    if (tx_bits_q.size() > 0 && (far_xon || ignore_xoff)) begin
       logic [63:0] bits = tx_bits_q.pop_front();
       logic [1:0] kind = tx_kind_q.pop_front();
+      if (!far_xon) packets_past_xoff++;
       for (int i = 7; i >= 0; i--) packet_chars.push_back('{data: bits[8*i+:8], k: 0});
       packets_sent++;
       return '{data: sop_of_kind(kind), k: 1};

@@ -44,6 +44,16 @@ module nbk_tile_tb #(
   wire ctl_tx;
   wire ctl_rx;
 
+  // Far end on the south edge port of the last chip, silent until a test enables it
+  localparam int ROGUE_CHIP = CHIPS - 1;
+  localparam int ROGUE_PORT = NBK_PORT_SOUTH;
+  localparam int ROGUE_LINE = 4 * ROGUE_CHIP + ROGUE_PORT;
+  localparam logic [6:0] ROGUE_ID = 7'd100;
+  wire rogue_tx;
+  wire rogue_line_in;
+  bit rogue_listen = 0;
+  rx_packet_t rogue_rx [$];
+
   function automatic int neighbour(int k, int p);
     int r = k / COLS;
     int c = k % COLS;
@@ -104,6 +114,12 @@ module nbk_tile_tb #(
           .din(ctl_tx),
           .dout(link_rx[k][p])
         );
+      end else if (k == ROGUE_CHIP && p == ROGUE_PORT) begin : g_rogue
+        nbk_link_line #(.LINE(ROGUE_LINE)) u_line (
+          .clk(clk),
+          .din(rogue_line_in),
+          .dout(link_rx[k][p])
+        );
       end else begin : g_edge
         assign link_rx[k][p] = 1'b0;
       end
@@ -137,6 +153,29 @@ module nbk_tile_tb #(
   initial begin
     u_mon.reply_enable = 0;
     u_mon.chip_lock = 1;
+  end
+
+  nbk_ctl_bfm #(.NAME("rogue")) u_rogue (
+    .clk(clk),
+    .link_rx(link_tx[ROGUE_CHIP][ROGUE_PORT]),
+    .link_tx(rogue_tx)
+  );
+
+  // The line stays low until the first falling edge after the rogue starts a
+  // character, so the chip never sees a cut character that could form a comma
+  bit rogue_enable = 0;
+  logic rogue_drive = 1'b0;
+  int rogue_last_bit = 0;
+  assign rogue_line_in = rogue_drive & rogue_tx;
+
+  initial u_rogue.rx_active = 0;
+
+  always @(negedge clk) begin
+    if (rogue_enable && !rogue_drive && u_rogue.tx_bit == 1 && rogue_last_bit == 0) begin
+      rogue_drive <= 1'b1;
+      u_rogue.rx_active = 1;
+    end
+    rogue_last_bit <= u_rogue.tx_bit;
   end
 
   // -------------------------------------------------------------------
@@ -245,7 +284,9 @@ module nbk_tile_tb #(
             p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY) begin
           replies.push_back(p);
           replies_received++;
-        end else if (model != null)
+        end else if (rogue_listen && p.crc_ok && p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == ROGUE_ID)
+          rogue_rx.push_back(p);
+        else if (model != null)
           model.observe(p);
         else if (!p.crc_ok)
           fail($sformatf("bad packet at the controller: %s", packet_str(p.kind, p.bits)));
@@ -804,6 +845,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_buffer.svh"
   `include "nbk_tile_ports.svh"
   `include "nbk_tile_resets.svh"
+  `include "nbk_tile_queue.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -883,6 +925,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_buffer_")) run_buffer_test(test_name);
         else if (has_prefix(test_name, "tile_ports_")) run_ports_test(test_name);
         else if (has_prefix(test_name, "tile_resets_")) run_resets_test(test_name);
+        else if (has_prefix(test_name, "tile_queue_")) run_queue_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     $display("checks %0d errors %0d", check_count, error_count);
