@@ -5,7 +5,7 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
-27 are faults found in the design after the RTL was written, in the same
+28 are faults found in the design after the RTL was written, in the same
 form. "Not yet" means the covering test does not exist yet, and the
 README lists it.
 
@@ -266,3 +266,20 @@ README lists it.
        is the first character in normal mode after a test mode of 127
        characters or more.
      - ``link_prbs``, ``link_loopback``.
+   * - 28
+     - When only the line from a chip to its parent died, the chip's receiver
+       stayed locked, so it never failed over and kept sending into the dead
+       line until the controller moved it. The specification gave no way to
+       bound that loss, and a packet started after the parent had lost lock
+       was counted on neither chip.
+     - medium
+     - No hardware change. The controller acts on the parent's
+       ``LOCK_LOST`` report: it sets hold on the chip without waiting for
+       the reply, reads the parent's ``FIFO_LEVEL`` down to 0, moves the chip
+       by a releasing ``ROUTE`` write sent through the parent, and only then
+       opens the new parent's ``COMMAND_MASK``. The loss ends with the hold
+       reply and is ``PKT_OUT`` of the chip's old upstream port minus
+       ``PKT_IN`` of the parent's port (interface specification, Router,
+       One-way link cut).
+     - ``tile_cut_one_way`` (the line cut inside a packet while every chip
+       streams, on the 2 x 2 tile with 8 channels a chip).

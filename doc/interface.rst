@@ -1198,8 +1198,10 @@ Only a packet that had started on the old line can be lost with a dead link.
 It is not recovered. The old parent counts it in ``ABORT`` of its port toward
 the chip, because a dead line cuts it with code errors or loss of lock and a
 soft link reset of the chip's port cuts it as well. A packet that starts
-after the parent's receiver has already lost lock is lost without a count,
-because neither chip can tell it from a delivered one.
+after the parent's receiver has already lost lock never reaches the parent,
+so no ``ABORT`` counts it. The chip's ``PKT_OUT`` of the old port still
+counts it, and the loss on the old line is counted as in `One-way link
+cut`_, from counters read after the reply to the write that clears hold.
 
 After a failover, a local packet that the router had already taken may leave
 on the new port before the reply to the releasing write, so the controller
@@ -1207,6 +1209,83 @@ must not rely on reply-first after a failover. An upstream packet is bound to
 a port only when it starts on the line. A
 packet that waits (for XON, or behind a started K-group) when the upstream
 port changes goes to the new port.
+
+One-way link cut
+~~~~~~~~~~~~~~~~
+
+Failover starts from the chip's own receiver. When only the line from a chip
+*C* to its parent *P* dies, *C*'s receiver stays locked, so *C* keeps its
+upstream port and sends its own packets and those of its subtree into the
+dead line. *P*'s receiver on that port loses lock, counts it in
+``LOCK_LOSS`` and raises class ``LOCK_LOST`` with that port as the source.
+The report leaves on *P*'s own upstream port, paced as in `Error classes`_.
+A packet on the line at the cut is cut and counted in *P*'s ``ABORT``, and
+the packets after it never reach *P*. The line from *P* to *C* still works
+and *P* keeps forwarding commands on it, so *C* still executes commands, but
+its replies go into the dead line.
+
+A ``LOCK_LOST`` report of *P* naming the port of its child *C*, with no
+``FAILOVER`` report of *C*, is a one-way cut. The controller recovers as
+follows.
+
+#. Write *C*'s ``ROUTE`` with its current failover mask and ``hold`` = 1,
+   and do not wait for the reply. The reply is *C*'s last packet on the dead
+   line, and from then on *C* keeps its packets and those of its subtree
+   instead of losing them.
+#. Read *P*'s ``FIFO_LEVEL`` of that port until the data FIFO reads 0. As in
+   `Failover`_, every packet that *P* took from *C* is then ahead of
+   anything *C* sends on its new route.
+#. Write *C*'s ``ROUTE`` with a failover mask without the dead port and
+   ``hold`` = 0, after making sure that the new parent's failover mask does
+   not hold its port toward *C* (see `Hold and ordered route change`_). This
+   releasing write still travels through *P*, and its reply is the first
+   packet of *C* on the new upstream port.
+#. After that reply, add the port toward *C* to the new parent's
+   ``COMMAND_MASK`` and remove it from *P*'s.
+
+The ordered route change does not fit here, because it waits for the hold
+reply, which never arrives. The hold is still worth setting, since without
+it *C* would keep losing packets until the releasing write, which must wait
+for step 2. If the commands of steps 1 and 3 get no reply at all, the line
+toward *C* is dead too, and *C*'s ``FAILOVER`` report starts the procedure
+of `Failover`_ instead.
+
+The recovery needs *P* to send *C* the two commands. *P* keeps the last
+flow-control state it took from *C*, because that state changes only while
+the receiver is locked (see `Flow control`_). If it was XOFF, which on an
+upstream port needs two or more commands in *C*'s command queue at the cut,
+*P* starts no packet toward *C* again. Commands pile up in *C* only while
+they wait for its downstream transmitters, for example in a long burst of
+commands for the chips below *C*, or behind a downstream port in a test mode,
+where packets wait. To avoid it, the controller sends the commands for the
+chips below *C* one at a time, each after the previous reply.
+
+**Counting the loss.** *C* counts every packet it commits on the dead line
+in ``PKT_OUT`` of its old upstream port, and *P*'s ``PKT_IN`` of its port
+toward *C* stops at the cut. Read after step 4, when *C* sends nothing more
+on that port, the difference is the number of packets lost on that line:
+
+``lost = PKT_OUT(C, old upstream port) - PKT_IN(P, port toward C)``
+
+It includes the packet cut on the line, every packet *C* started after it,
+and the hold reply. Both counters must count from the same start. The chip
+reset gives one, while a clear by ``ACTION.clear_counters`` gives one only
+if no packet crosses the line while both writes are executed. The
+difference also holds any earlier loss on that line, such as a packet
+dropped for a bad CRC (``CRC_ERR``), so the controller subtracts what it has
+already accounted for. The counters give the number of lost packets, not
+their sources, which are *C* and its subtree.
+
+For example, on a line that had lost nothing before, *C*'s ``PKT_OUT`` reads
+27 after step 4 and *P*'s ``PKT_IN`` reads 16. Eleven packets were lost: the
+one cut on the line (*P*'s ``ABORT`` rose by 1), nine that never reached
+*P*, and the hold reply.
+
+Only packets that *C* starts on the dead line from the cut to its hold reply
+are lost, at most one per 360 cycles. The loss is therefore bounded by the
+time from the cut until *C* executes the hold write, which is the time for
+*P* to lose lock (see `Lock`_), for its report to reach the controller and
+for the hold write to reach *C*.
 
 Bootstrap
 ~~~~~~~~~

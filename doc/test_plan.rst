@@ -118,6 +118,11 @@ whether a point was reached and by which tests.
        ``c_failover_in_flight``
      - ``tile_failover`` (the downward line cut), ``tile_resets_link``
        (backlog only)
+   * - one-way link cut: only the line from a chip to its parent dies
+     - ``cg_error_class.class_code.lock_lost``,
+       ``c_route_change_with_backlog`` (the releasing write moves the held
+       chip with its backlog)
+     - ``tile_cut_one_way``
    * - counter wrap inside a trigger window
      - ``c_trigger_window_spans_wrap``
      - ``tile_time_wrap``, ``matcher_wrap``
@@ -150,6 +155,16 @@ into the order in which the chip started the packets on its two lines
 (recorded by monitors on both lines) before the model compares it. Nothing
 may be lost or duplicated, and no hit may start on the old line after the
 move.
+
+``tile_cut_one_way`` cuts only the line from the chip at row 1, column 1 to
+its parent, four characters into one of the chip's packets, while every chip
+streams a burst that backs up the controller's link. The test then follows
+the recovery of the specification. The scoreboard finds the hits that were
+lost, which must be exactly the chip's packets started on the dead line from
+the cut to the hold reply, and their number plus the hold reply must equal
+``PKT_OUT`` of the chip's old port minus ``PKT_IN`` of the parent's port.
+The parent's ``ABORT`` must show the packet cut on the line, and every other
+record of every chip must arrive once and in order.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
