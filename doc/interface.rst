@@ -1243,12 +1243,14 @@ follows.
 #. After that reply, add the port toward *C* to the new parent's
    ``COMMAND_MASK`` and remove it from *P*'s.
 
-The ordered route change does not fit here, because it waits for the hold
-reply, which never arrives. The hold is still worth setting, since without
-it *C* would keep losing packets until the releasing write, which must wait
-for step 2. If the commands of steps 1 and 3 get no reply at all, the line
-toward *C* is dead too, and *C*'s ``FAILOVER`` report starts the procedure
-of `Failover`_ instead.
+Step 2 also gives *C* time to send the hold reply before the releasing write
+arrives. A releasing write that finds the hold reply still waiting sends it
+on the new port, ahead of its own reply. The ordered route change does not
+fit here, because it waits for the hold reply, which never arrives. The hold
+is still worth setting, since without it *C* would keep losing packets until
+the releasing write, which must wait for step 2. If the releasing write of
+step 3 gets no reply, the line toward *C* is dead too, and *C*'s
+``FAILOVER`` report starts the procedure of `Failover`_ instead.
 
 The recovery needs *P* to send *C* the two commands. *P* keeps the last
 flow-control state it took from *C*, because that state changes only while
