@@ -7,11 +7,11 @@ tree=$work/tree
 file=dv/tile_cut/nbk_tile_cut.svh
 jobs=${JOBS:-2}
 
-# name, old line, new line
+# name @@ old line @@ new line
 faults=(
-  "count_minus_abort|  r.lost = r.pkt_out - r.pkt_in;|  r.lost = r.pkt_out - r.pkt_in - r.aborts;"
-  "no_hold|32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));|32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h000));"
-  "no_fifo_wait|    read_reg(r.parent, port_reg(r.port, NBK_PREG_FIFO_LEVEL), value);|    value = 0;"
+  "count_minus_abort@@  r.lost = r.pkt_out - r.pkt_in;@@  r.lost = r.pkt_out - r.pkt_in - r.aborts;"
+  "no_hold@@32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));@@32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h000));"
+  "no_fifo_wait@@    read_reg(r.parent, port_reg(r.port, NBK_PREG_FIFO_LEVEL), value);@@    value = 0;"
 )
 
 rm -rf "$tree"
@@ -21,10 +21,10 @@ cp "$tree/$file" "$work/original.svh"
 
 status=0
 for fault in "${faults[@]}"; do
-  name=${fault%%|*}
-  rest=${fault#*|}
-  old=${rest%%|*}
-  new=${rest#*|}
+  name=${fault%%@@*}
+  rest=${fault#*@@}
+  old=${rest%%@@*}
+  new=${rest#*@@}
   cp "$work/original.svh" "$tree/$file"
 
   # The old text must be on exactly one line
