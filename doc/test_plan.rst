@@ -165,6 +165,10 @@ the cut to the hold reply, and their number plus the hold reply must equal
 ``PKT_OUT`` of the chip's old port minus ``PKT_IN`` of the parent's port.
 The parent's ``ABORT`` must show the packet cut on the line, and every other
 record of every chip must arrive once and in order.
+``dv/tile_cut/planted_faults.sh`` runs the test on a copy of the tree with
+one of three deliberate test bugs in the test itself: the loss counted as
+``PKT_OUT`` - ``PKT_IN`` - ``ABORT``, the recovery without hold, and the
+recovery without step 2. The test must fail on each.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
