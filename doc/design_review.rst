@@ -282,4 +282,5 @@ README lists it.
        ``PKT_IN`` of the parent's port (interface specification, Router,
        One-way link cut).
      - ``tile_cut_one_way`` (the line cut inside a packet while every chip
-       streams, on the 2 x 2 tile with 8 channels a chip).
+       streams, then another line cut while the chip is quiet, on the 2 x 2
+       tile with 8 channels a chip).

@@ -159,16 +159,20 @@ move.
 ``tile_cut_one_way`` cuts only the line from the chip at row 1, column 1 to
 its parent, four characters into one of the chip's packets, while every chip
 streams a burst that backs up the controller's link. The test then follows
-the recovery of the specification. The scoreboard finds the hits that were
-lost, which must be exactly the chip's packets started on the dead line from
-the cut to the hold reply, and their number plus the hold reply must equal
-``PKT_OUT`` of the chip's old port minus ``PKT_IN`` of the parent's port.
-The parent's ``ABORT`` must show the packet cut on the line, and every other
-record of every chip must arrive once and in order.
-``dv/tile_cut/planted_faults.sh`` runs the test on a copy of the tree with
-one of three deliberate test bugs in the test itself: the loss counted as
-``PKT_OUT`` - ``PKT_IN`` - ``ABORT``, the recovery without hold, and the
-recovery without step 2. The test must fail on each.
+the recovery of the specification and moves the chip west. The scoreboard
+finds the hits that were lost, which must be exactly the chip's packets
+started on the dead line from the cut to the hold reply, and their number
+plus the hold reply must equal ``PKT_OUT`` of the chip's old port minus
+``PKT_IN`` of the parent's port. The parent's ``ABORT`` must show the packet
+cut on the line, and every other record of every chip must arrive once and
+in order. A second phase mends the north line, cuts the west line while the
+chip sends nothing, and moves the chip back north. There the counters must
+show the hold reply as the only loss, on a line that had carried packets
+before, and ``ABORT`` must stay at 0. ``dv/tile_cut/planted_faults.sh`` runs
+the test on a copy of the tree with one of three deliberate test bugs in the
+test itself: the loss counted as ``PKT_OUT`` - ``PKT_IN`` - ``ABORT``, the
+recovery without hold, and the recovery without step 2. The test must fail
+on each.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after

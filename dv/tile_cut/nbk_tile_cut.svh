@@ -111,80 +111,41 @@ function automatic bit is_hold_reply(rx_packet_t p);
          p.bits[NBK_REPLY_DATA_LO + 8];
 endfunction
 
-// Only the line from the chip to its parent dies, inside a packet, while
-// every chip streams and the chip's own line is busy
-task automatic test_cut_one_way();
+// Packets the chip started on the line from `cut` on, as the monitor on its
+// transmitter saw them, and those in progress at the far receiver then
+function automatic void dead_line_packets(ref rx_packet_t line_q [$], input longint cut,
+                                          input int delay, ref rx_packet_t started [$],
+                                          output int in_progress);
+  in_progress = 0;
+  started.delete();
+  foreach (line_q[i]) begin
+    automatic longint arrival = line_q[i].when + delay;
+    if (arrival + 9 * NBK_CLOCKS_PER_CHAR <= cut) continue;
+    started.push_back(line_q[i]);
+    if (arrival <= cut) in_progress++;
+  end
+endfunction
+
+// After a recovery: the lost packets are exactly those the chip started on
+// the dead line up to its hold reply, the scoreboard finds nothing else
+// missing, duplicated or out of order, and the counters give their number
+task automatic check_cut(string what, longint cut, int cut_line, cut_recovery_t r,
+                         ref rx_packet_t old_line [$], ref rx_packet_t new_line [$],
+                         output int in_progress);
   /*verilator no_inline_task*/
-  string what = "one-way cut";
-  int c = CUT_CHIP;
-  int cut_line;
-  int hops;
+  int c = r.child;
   int lost_hits = 0;
-  int lost_other = 0;
-  int lost_records;
-  int in_progress;
-  int sops;
+  int lost_records = 0;
   int checked;
-  longint first;
-  longint cut;
-  logic [31:0] status;
-  int refused_before;
-  int refused_after;
   rx_packet_t started [$];
-  cut_recovery_t r;
-  bring_up();
-  cut_line = line_into(parent[c], parent_port[c]);
-  check(up_port[c] == NBK_PORT_NORTH && neighbour(c, NBK_PORT_WEST) >= 0,
-        $sformatf("%s: chip %0d is not below its north neighbour with a west neighbour", what, c));
-  route_write(c, (32'b1 << NBK_PORT_NORTH) | (32'b1 << NBK_PORT_WEST), NBK_PORT_NORTH, what);
-  read_reg(c, NBK_REG_HOLD_REFUSED, status);
-  refused_before = int'(status);
-
-  // Every chip streams through cut and recovery. A burst on every chip backs
-  // up the controller's link, so the old parent still holds packets of the
-  // chip at the cut and some of them follow its LOCK_LOST report upward.
-  model.start_window();
-  sync_tile();
-  first = now_edge() + 200;
-  random_hits(40, first, 36000);
-  for (int k = 0; k < CHIPS; k++)
-    for (int ch = 0; ch < NCH; ch++)
-      for (int n = 0; n < 6; n++)
-        disc_pulse(k, ch, first + 2000 + n * 1200 + ch * 37 + k * 11, random_offset());
-  wait_cycles(6000);
-  u_route_north.rx_q.delete();
-
-  // Cut four characters into a packet of the chip
-  sops = u_route_north.sops_received;
-  while (u_route_north.sops_received == sops) @(posedge clk);
-  wait_cycles(4 * NBK_CLOCKS_PER_CHAR);
-  line_cut[cut_line] = 1;
-  cut = now_edge();
-  $display("[%0t] %s: line %0d from chip %0d to chip %0d cut at edge %0d", $time, what, cut_line,
-           c, parent[c], cut);
-
-  recover_one_way_cut(c, NBK_PORT_WEST, 30000, what, r);
-  $display("%s: LOCK_LOST report %0d, hold sent %0d, released %0d cycles after the cut, first FIFO_LEVEL %0d",
-           what, r.report_when - cut, r.hold_sent_when - cut, r.released_when - cut,
-           r.first_level);
-
-  wait_cycles(12000);
-  drain(20000);
-
-  // Packets the chip started on the dead line, and those of them the controller never saw
-  hops = depth[c];
-  line_packets(cut, line_cycles[cut_line] + 1, started, in_progress);
+  dead_line_packets(old_line, cut, line_cycles[cut_line] + 1, started, in_progress);
   foreach (started[i]) begin
     automatic rx_packet_t p = started[i];
     automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
     check(k == c, $sformatf("%s: packet of chip %0d on the cut line: %s", what, k,
                             packet_str(p.kind, p.bits)));
-    if (k != c) continue;
-    if (is_hold_reply(p)) begin
-      lost_other++;
-      continue;
-    end
-    if (cut_packet_seen(k, p, hops)) begin
+    if (k != c || is_hold_reply(p)) continue;
+    if (cut_packet_seen(k, p, depth[c])) begin
       fail($sformatf("%s: packet started on the dead line reached the controller: %s", what,
                      packet_str(p.kind, p.bits)));
       continue;
@@ -192,7 +153,6 @@ task automatic test_cut_one_way();
     if (p.kind == NBK_KIND_CTRL) begin
       fail($sformatf("%s: control packet lost on the dead line: %s", what,
                      packet_str(p.kind, p.bits)));
-      lost_other++;
       continue;
     end
     begin
@@ -210,31 +170,31 @@ task automatic test_cut_one_way();
 
   // The scoreboard finds the rest of the streams whole and in order
   checked = compare_all(what);
-  lost_records = 0;
   for (int k = 0; k < CHIPS; k++) lost_records += model.lost[k];
-  $display("%s: %0d packets started on the dead line, %0d in progress at the cut, %0d hits and %0d other packets lost, scoreboard %0d lost",
-           what, started.size(), in_progress, lost_hits, lost_other, lost_records);
+  $display("%s: %0d packets started on the dead line, %0d in progress at the cut, %0d hits lost, scoreboard %0d lost",
+           what, started.size(), in_progress, lost_hits, lost_records);
   $display("%s: PKT_OUT %0d PKT_IN %0d ABORT %0d LOCK_LOSS %0d, loss %0d", what, r.pkt_out,
            r.pkt_in, r.aborts, r.lock_losses, r.lost);
-  check(checked >= CHIPS * 20, $sformatf("%s: only %0d records checked", what, checked));
+  check(checked >= CHIPS * 10, $sformatf("%s: only %0d records checked", what, checked));
   check(lost_records == lost_hits && model.lost[c] == lost_records,
         $sformatf("%s: the scoreboard lost %0d records, %0d of chip %0d; the line lost %0d hits",
                   what, lost_records, model.lost[c], c, lost_hits));
+
+  foreach (model.seen_errors[r.parent][i])
+    $display("%s: chip %0d error report class %0d at the controller %0d cycles after the cut", what,
+             r.parent, model.seen_errors[r.parent][i].bits[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO],
+             model.seen_errors[r.parent][i].when - cut);
 
   // The specification's count against the scoreboard and the hold reply
   check(r.lost == lost_records + 1,
         $sformatf("%s: PKT_OUT - PKT_IN = %0d, the scoreboard lost %0d records and the hold reply",
                   what, r.lost, lost_records));
-  check(r.aborts == in_progress && in_progress == 1,
-        $sformatf("%s: ABORT reads %0d with %0d packets in progress at the cut", what, r.aborts,
-                  in_progress));
-  check(r.lock_losses == 1, $sformatf("%s: LOCK_LOSS reads %0d", what, r.lock_losses));
   check(reports_of(r.parent, NBK_ERR_LOCK_LOST) == 1 &&
         reports_of(r.parent, NBK_ERR_LOCK_LOST, r.port) == 1,
         $sformatf("%s: chip %0d LOCK_LOST reports count %0d events", what, r.parent,
                   reports_of(r.parent, NBK_ERR_LOCK_LOST)));
 
-  // Bounded: nothing on the dead line after the hold reply, which was sent
+  // Bounded: nothing on the dead line after the hold reply, which left
   // before the releasing write arrived
   check(started.size() > 0 && is_hold_reply(started[started.size() - 1]),
         $sformatf("%s: the last packet on the dead line is not the hold reply", what));
@@ -248,23 +208,135 @@ task automatic test_cut_one_way();
                   r.released_when - cut));
 
   // The releasing reply opened the new line
-  check(u_route_west.rx_q.size() > 0 && u_route_west.rx_q[0].kind == NBK_KIND_CTRL &&
-        u_route_west.rx_q[0].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
-        u_route_west.rx_q[0].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
-        !u_route_west.rx_q[0].bits[NBK_REPLY_DATA_LO + 8],
+  check(new_line.size() > 0 && new_line[0].kind == NBK_KIND_CTRL &&
+        new_line[0].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
+        new_line[0].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
+        !new_line[0].bits[NBK_REPLY_DATA_LO + 8],
         $sformatf("%s: the first packet on the new line is not the releasing reply: %s", what,
-                  u_route_west.rx_q.size() > 0 ?
-                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
+                  new_line.size() > 0 ? packet_str(new_line[0].kind, new_line[0].bits) : "none"));
+endtask
 
-  // The chip never failed over and is out of hold; nothing refused
-  read_reg(c, NBK_REG_STATUS, status);
-  check(!status[6] && !status[7],
-        $sformatf("%s: chip %0d STATUS %08h, expected no hold and no failover", what, c, status));
-  read_reg(c, NBK_REG_HOLD_REFUSED, status);
-  refused_after = int'(status);
-  check(refused_after == refused_before,
-        $sformatf("%s: HOLD_REFUSED moved by %0d", what, refused_after - refused_before));
+task automatic expect_no_failover(string what, int c, int refused_before);
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  read_reg(c, NBK_REG_STATUS, value);
+  check(!value[6] && !value[7],
+        $sformatf("%s: chip %0d STATUS %08h, expected no hold and no failover", what, c, value));
+  read_reg(c, NBK_REG_HOLD_REFUSED, value);
+  check(int'(value) == refused_before,
+        $sformatf("%s: HOLD_REFUSED moved by %0d", what, int'(value) - refused_before));
+endtask
+
+// The line from the chip to its parent dies inside a packet while every chip
+// streams. Then the north line is mended and the west line, now the chip's
+// upstream, dies while the chip itself is quiet, and the chip goes back north.
+task automatic test_cut_one_way();
+  /*verilator no_inline_task*/
+  string what = "one-way cut";
+  int c = CUT_CHIP;
+  int north_line;
+  int west_line;
+  int in_progress;
+  int sops;
+  longint first;
+  longint cut;
+  logic [31:0] value;
+  int refused;
+  rx_packet_t old_line [$];
+  rx_packet_t new_line [$];
+  cut_recovery_t r;
+  bring_up();
+  north_line = line_into(parent[c], parent_port[c]);
+  west_line = line_into(neighbour(c, NBK_PORT_WEST), NBK_PORT_EAST);
+  check(up_port[c] == NBK_PORT_NORTH && neighbour(c, NBK_PORT_WEST) >= 0,
+        $sformatf("%s: chip %0d is not below its north neighbour with a west neighbour", what, c));
+  route_write(c, (32'b1 << NBK_PORT_NORTH) | (32'b1 << NBK_PORT_WEST), NBK_PORT_NORTH, what);
+  read_reg(c, NBK_REG_HOLD_REFUSED, value);
+  refused = int'(value);
+
+  // Every chip streams through cut and recovery. A burst on every chip backs
+  // up the controller's link, so the old parent still holds packets of the
+  // chip at the cut and some of them follow its LOCK_LOST report upward.
+  model.start_window();
+  sync_tile();
+  first = now_edge() + 200;
+  random_hits(40, first, 36000);
+  for (int k = 0; k < CHIPS; k++)
+    for (int ch = 0; ch < NCH; ch++)
+      for (int n = 0; n < 6; n++)
+        disc_pulse(k, ch, first + 2000 + n * 1200 + ch * 37 + k * 11, random_offset());
+  wait_cycles(6000);
+  u_route_north.rx_q.delete();
+  u_route_west.rx_q.delete();
+
+  // Cut four characters into a packet of the chip
+  sops = u_route_north.sops_received;
+  while (u_route_north.sops_received == sops) @(posedge clk);
+  wait_cycles(4 * NBK_CLOCKS_PER_CHAR);
+  line_cut[north_line] = 1;
+  cut = now_edge();
+  $display("[%0t] %s: line %0d from chip %0d to chip %0d cut at edge %0d", $time, what,
+           north_line, c, parent[c], cut);
+  recover_one_way_cut(c, NBK_PORT_WEST, 30000, what, r);
+  $display("%s: LOCK_LOST report %0d, hold sent %0d, released %0d cycles after the cut, first FIFO_LEVEL %0d",
+           what, r.report_when - cut, r.hold_sent_when - cut, r.released_when - cut,
+           r.first_level);
+  wait_cycles(12000);
+  drain(20000);
+  old_line = u_route_north.rx_q;
+  new_line = u_route_west.rx_q;
+  check_cut(what, cut, north_line, r, old_line, new_line, in_progress);
+  check(r.aborts == in_progress && in_progress == 1,
+        $sformatf("%s: ABORT reads %0d with %0d packets in progress at the cut", what, r.aborts,
+                  in_progress));
+  check(r.lock_losses == 1, $sformatf("%s: LOCK_LOSS reads %0d", what, r.lock_losses));
+  expect_no_failover(what, c, refused);
   allow_reports(r.parent, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_PACKET_ABORT});
+  only_allowed_reports(what);
+  mark_compared();
+
+  // The north line comes back and the old parent locks again
+  what = "one-way cut, back north";
+  line_cut[north_line] = 0;
+  wait_cycles(3000);
+  read_reg(r.parent, NBK_REG_STATUS, value);
+  check(value[r.port], $sformatf("%s: chip %0d STATUS %08h, port %0d not locked again", what,
+                                 r.parent, value, r.port));
+  check_nothing_since_compare(what);
+
+  // The other chips stream; the chip is quiet at the cut and sends again
+  // after its recovery
+  model.start_window();
+  first = now_edge() + 200;
+  for (int k = 0; k < CHIPS; k++) begin
+    if (k == c) continue;
+    for (int ch = 0; ch < NCH; ch++)
+      for (int n = 0; n < 3; n++)
+        disc_pulse(k, ch, first + n * 4000 + ch * 97 + k * 13, random_offset());
+  end
+  for (int ch = 0; ch < NCH; ch++) disc_pulse(c, ch, first + 30000 + ch * 53, random_offset());
+  wait_cycles(3000);
+  u_route_north.rx_q.delete();
+  u_route_west.rx_q.delete();
+  line_cut[west_line] = 1;
+  cut = now_edge();
+  $display("[%0t] %s: line %0d from chip %0d to chip %0d cut at edge %0d", $time, what, west_line,
+           c, parent[c], cut);
+  recover_one_way_cut(c, NBK_PORT_NORTH, 30000, what, r);
+  $display("%s: LOCK_LOST report %0d, hold sent %0d, released %0d cycles after the cut, first FIFO_LEVEL %0d",
+           what, r.report_when - cut, r.hold_sent_when - cut, r.released_when - cut,
+           r.first_level);
+  while (now_edge() < first + 32000) wait_cycles(1000);
+  drain(10000);
+  old_line = u_route_west.rx_q;
+  new_line = u_route_north.rx_q;
+  check_cut(what, cut, west_line, r, old_line, new_line, in_progress);
+  check(r.aborts == 0 && in_progress == 0 && r.lost == 1,
+        $sformatf("%s: ABORT reads %0d with %0d packets in progress at the cut, %0d packets lost",
+                  what, r.aborts, in_progress, r.lost));
+  check(r.lock_losses == 1, $sformatf("%s: LOCK_LOSS reads %0d", what, r.lock_losses));
+  expect_no_failover(what, c, refused);
+  allow_reports(r.parent, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST});
   only_allowed_reports(what);
 endtask
 
