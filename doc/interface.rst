@@ -1287,7 +1287,9 @@ Only packets that *C* starts on the dead line from the cut to its hold reply
 are lost, at most one per 360 cycles. The loss is therefore bounded by the
 time from the cut until *C* executes the hold write, which is the time for
 *P* to lose lock (see `Lock`_), for its report to reach the controller and
-for the hold write to reach *C*.
+for the hold write to reach *C*. On a busy tile the report waits behind data
+in the data FIFOs of the chips above *P*, which can make up most of that
+time.
 
 Bootstrap
 ~~~~~~~~~
