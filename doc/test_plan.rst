@@ -119,6 +119,11 @@ whether a point was reached and by which tests.
        ``c_failover_in_flight``
      - ``tile_failover`` (the downward line cut), ``tile_resets_link``
        (backlog only)
+   * - one-way link cut: only the line from a chip to its parent dies
+     - ``cg_error_class.class_code.lock_lost``,
+       ``c_route_change_with_backlog`` (the releasing write moves the held
+       chip with its backlog)
+     - ``tile_cut_one_way``
    * - counter wrap inside a trigger window
      - ``c_trigger_window_spans_wrap``
      - ``tile_time_wrap``, ``matcher_wrap``
@@ -154,6 +159,24 @@ into the order in which the chip started the packets on its two lines
 (recorded by monitors on both lines) before the model compares it. Nothing
 may be lost or duplicated, and no hit may start on the old line after the
 move.
+
+``tile_cut_one_way`` cuts only the line from the chip at row 1, column 1 to
+its parent, four characters into one of the chip's packets, while every chip
+streams a burst that backs up the controller's link. The test then follows
+the recovery of the specification and moves the chip west. The scoreboard
+finds the hits that were lost, which must be exactly the chip's packets
+started on the dead line from the cut to the hold reply, and their number
+plus the hold reply must equal ``PKT_OUT`` of the chip's old port minus
+``PKT_IN`` of the parent's port. The parent's ``ABORT`` must show the packet
+cut on the line, and every other record of every chip must arrive once and
+in order. A second phase mends the north line, cuts the west line while the
+chip sends nothing, and moves the chip back north. There the counters must
+show the hold reply as the only loss, on a line that had carried packets
+before, and ``ABORT`` must stay at 0. ``dv/tile_cut/planted_faults.sh`` runs
+the test on a copy of the tree with one of three deliberate test bugs in the
+test itself: the loss counted as ``PKT_OUT`` - ``PKT_IN`` - ``ABORT``, the
+recovery without hold, and the recovery without step 2. The test must fail
+on each.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
