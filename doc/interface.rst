@@ -1052,9 +1052,10 @@ the router and goes to whichever port is upstream at that moment, ahead of
 every later packet of its source. This holds for a packet waiting for the
 far end's XON, behind a K-group or behind another character. When the upstream port changes,
 its ``CMD_ENABLE`` bit moves with it: if the old port's bit was set it is
-cleared and the new port's bit is set. Software therefore enables commands on
-the current upstream port only, and a chip with two possible parents never
-executes a flooded command twice.
+cleared and the new port's bit is set. Software enables commands on the
+current upstream port only. How the controller then keeps every command to
+one execution across a route change is given in `Hold and ordered route
+change`_.
 
 The downstream ports are those of ``COMMAND_MASK``.
 
@@ -1139,19 +1140,75 @@ more than before. If a failover puts the chip into hold again before the
 reply of a releasing write has left the configuration unit, a later
 releasing write replaces that reply, which is then never sent.
 
-The controller's procedure for an ordered route change of chip *C*:
+The controller's procedure for an ordered route change of chip *C* from its
+old parent *O* to a new parent *P*:
 
-#. If *C*'s new parent is *C*'s old child, first move that child away by
-   this same procedure. Hold on *C* must not be set before, because the
-   child's hold reply would then wait in *C* for ever.
-#. Make sure that no chip's failover mask holds the port of its own child. In
-   particular, before moving *C* under *P*, write *P*'s ``ROUTE`` with a mask
-   without the port toward *C* (and hold 0, which keeps *P*'s upstream port).
-   Otherwise a later failover could make a loop.
+#. If *P* is in *C*'s subtree, for example *C*'s old child, first move *P*
+   out of it by this same procedure. Hold on *C* must not be set before,
+   because the hold reply of a chip below *C* would then wait in *C* for
+   ever.
+#. Make sure that no chip's failover mask holds the port of its own child.
+   In particular, write *P*'s ``ROUTE`` with a mask without the port toward
+   *C* (and hold 0, which keeps *P*'s upstream port). Otherwise a later
+   failover could make a loop. *P*'s ``COMMAND_MASK`` must not hold the port
+   toward *C* either.
 #. Set hold on *C* and wait for the reply. A hold write carries the current
-   failover mask and does not move the chip.
-#. Write the new ``COMMAND_MASK`` of the new parent, then ``ROUTE`` of *C*
-   with the new mask and hold 0.
+   failover mask and does not move the chip. Held commands may follow.
+#. Write *C*'s ``ROUTE`` with the new mask and hold 0 (the releasing write)
+   and wait for its reply.
+#. Write *O*'s ``COMMAND_MASK`` without the port toward *C* and wait for its
+   reply.
+#. Write *P*'s ``COMMAND_MASK`` with the port toward *C* added and wait for
+   its reply.
+
+From the releasing write until the reply of step 6 the controller sends no
+command that *C* or a chip below it is to execute, broadcasts included.
+Such a command would reach *C* on a port that no longer takes commands, or
+not at all, and would be lost.
+
+Every command is executed at most once by every chip, across route changes
+and failovers too. A chip forwards only the copies it takes, each once on
+every downstream port, so a chip can get two copies of one command only from
+two neighbours. The controller therefore keeps one rule: for every command,
+at most one neighbour of a chip forwards it to that chip. It moves the
+forwarding from one neighbour to another only by removing the port from the
+first one's ``COMMAND_MASK``, waiting for the reply, and only then adding it
+to the second one's. Commands from the controller reach a chip in the order
+they were sent, so a command sent before the removal reaches the second
+neighbour before the addition and is not forwarded to *C* by it, and a
+command sent after the addition reaches the first neighbour after the
+removal. Because the removal comes first, a command sent by mistake between
+the two writes is lost rather than executed twice. In the procedure above
+this gives:
+
+* The hold write, the held commands and the releasing write are sent while
+  only *O* forwards to *C*. Each reaches *C* at most once, through *O*.
+* Commands sent between the releasing write and the reply of step 6 reach
+  *C* through *O* on a port that no longer takes commands, or not at all.
+* Every command sent after the reply of step 6 reaches *C* only through
+  *P*, after the releasing write has been executed, and *C* takes it on its
+  new port.
+
+The wait for the release reply in step 4 keeps later commands from being
+lost, because *C* then takes commands on its new port before *P* forwards
+any. It is not needed for one execution. The same order applies to a ``ROUTE`` write without hold that
+moves a chip. Every other ``ROUTE`` write must leave the upstream port where
+it is, so the lowest locked port of its mask must be the current upstream
+port.
+
+For example, let *O* be on *C*'s port 0 and *P* on its port 3. If *P*'s
+``COMMAND_MASK`` were opened toward *C* before the releasing write, *P*
+would forward a copy of that write too. A copy that arrives after the one
+through *O* has moved ``CMD_ENABLE`` to port 3 is executed a second time,
+and a held ``ACTION`` write whose copy through *P* comes that late probes or
+clears counters a second time.
+
+SYNC and TRIG are not commands. A chip takes them on any port of its
+failover mask and ignores a repeated sequence number or trigger ID, so a
+route change cannot make them act twice. From the releasing write until the
+reply of step 6, *C* and its subtree can miss them. The controller sends no
+SYNC then, and a TRIG sent then can be reported as missed by every chip of
+the subtree.
 
 Packets that the chip forwards from its children may still leave before the
 hold reply. The hold stops only the chip's own upstream port.
@@ -1201,6 +1258,17 @@ soft link reset of the chip's port cuts it as well. A packet that starts
 after the parent's receiver has already lost lock is lost without a count,
 because neither chip can tell it from a delivered one.
 
+After a failover, ``CMD_ENABLE`` has already moved to the new port, and the
+chip takes no command until the new parent forwards to it. The controller
+removes the port toward the chip from the old parent's ``COMMAND_MASK``,
+adds it to the new parent's, waiting for each reply, and then sends the
+releasing write. That write carries a mask whose lowest locked port is the
+current upstream port, so it does not move the chip again. The old parent
+stops forwarding to the chip before the new one starts, so every command is
+still executed at most once, even if the chip fails over again meanwhile
+(see `Hold and ordered route change`_). The chip can be moved back later by
+the ordered procedure.
+
 After a failover, a local packet that the router had already taken may leave
 on the new port before the reply to the releasing write, so the controller
 must not rely on reply-first after a failover. An upstream packet is bound to
@@ -1214,9 +1282,10 @@ Bootstrap
 After reset every chip has ID 126, no upstream port and commands enabled on
 every port. The controller bootstraps breadth-first: it writes ``CHIP_ID``
 of the root through default ID 126, then ``ROUTE`` with the root's upstream
-port, then opens one downstream port of the root at a time with
-``COMMAND_MASK``, gives the chip behind it its ID by a command to 126 and
-sets that chip's ``ROUTE``, and so on.
+port and ``CMD_ENABLE`` with that port alone, then opens one downstream port
+of the root at a time with ``COMMAND_MASK``, gives the chip behind it its ID
+by a command to 126, sets that chip's ``ROUTE`` and ``CMD_ENABLE`` in the
+same way, and so on.
 
 Every command to ID 126 must be executed by exactly one chip. Each chip
 executes and forwards commands in the order they arrive, and there is one
