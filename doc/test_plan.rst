@@ -149,7 +149,28 @@ in another order than the chip sent them, so the test puts each stream back
 into the order in which the chip started the packets on its two lines
 (recorded by monitors on both lines) before the model compares it. Nothing
 may be lost or duplicated, and no hit may start on the old line after the
-move.
+move. Each of these writes is answered before the old parent's
+``COMMAND_MASK`` drops the chip and the new parent's takes it, as in the
+ordered change.
+
+The route tests count every reply of a route change. The bench's usual
+command tasks match a reply by chip and address and drop a late one at the
+next batch, so a second execution of a ``ROUTE`` write would pass there as
+the reply to the ``ROUTE`` read that follows it. The route changes of
+``tile_route_change``, ``tile_route_change_4x4``, ``tile_trig_route``,
+``tile_failover`` and ``tile_route_hold_commands`` are one bench task that
+follows the specification's ordered procedure. It keeps every reply that
+reaches the controller from the hold write until a settling time after the
+last command, and fails when any chip sends more replies than it owes or
+sends them out of order. A held ``ACTION`` write probes the moved chip's new
+upstream port, and the monitors on its north and west lines count its
+PROBEs, which must number exactly one. In ``tile_route_hold_commands`` that
+write is refused, and no PROBE may leave. The releases after a failover in
+``tile_failover`` and the writes without hold are counted the same way. The
+test argument ``+old_route_order`` opens the new parent's ``COMMAND_MASK``
+before the held commands instead, which lets a copy of the releasing write
+through the new parent be executed a second time. No registered test sets
+it.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after

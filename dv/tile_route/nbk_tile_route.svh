@@ -152,49 +152,347 @@ task automatic route_write(int k, logic [31:0] data, int expected_up, string wha
                   k, value, data, expected_up));
 endtask
 
-// The controller's ordered route change of chip k onto its port new_up.
-// The new parent must not be a child of k, which holds for every move made here
-task automatic ordered_route_change(int k, int new_up, logic [3:0] extra_mask, string what,
+// -------------------------------------------------------------------
+// Route changes with every reply counted
+// -------------------------------------------------------------------
+
+// A command of a route change and the reply it must get. Data bits outside
+// reply_mask are not compared.
+typedef struct {
+  int k;
+  bit write;
+  logic [7:0] addr;
+  logic [31:0] data;
+  bit executed;
+  logic [31:0] reply;
+  logic [31:0] reply_mask;
+  int hops;
+} held_command_t;
+
+function automatic held_command_t held_cmd(int k, bit write, logic [7:0] addr, logic [31:0] data,
+                                           bit executed, logic [31:0] reply,
+                                           logic [31:0] reply_mask = 32'hFFFF_FFFF);
+  held_command_t h;
+  h.k = k;
+  h.write = write;
+  h.addr = addr;
+  h.data = data;
+  h.executed = executed;
+  h.reply = reply;
+  h.reply_mask = reply_mask;
+  h.hops = 0;
+  return h;
+endfunction
+
+// Write of a read-write register, whose reply carries the written value
+function automatic held_command_t rw_write(int k, logic [7:0] addr, logic [31:0] data);
+  return held_cmd(k, 1, addr, data, 1, data, reg_mask(addr));
+endfunction
+
+function automatic logic [31:0] route_value(logic [31:0] data, int up);
+  return (data & 32'h10F) | (32'(up) << 12) | (32'b1 << 14);
+endfunction
+
+function automatic bit is_reply_to(rx_packet_t p, held_command_t h);
+  return p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[h.k] &&
+         p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == h.addr;
+endfunction
+
+function automatic bit is_reply_packet(rx_packet_t p);
+  return p.crc_ok && p.kind == NBK_KIND_CTRL &&
+         p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY;
+endfunction
+
+// The ledger: commands in sending order, the replies they owe in the order
+// each chip sends them, and every reply that came back. The bench's command
+// tasks match a reply by chip and address only and drop late replies at the
+// next batch, so a second execution of a ROUTE write would pass there as the
+// reply of the ROUTE read that follows it. Here every reply is kept and
+// counted.
+held_command_t route_sent [$];
+held_command_t route_owed [$];
+rx_packet_t route_got [$];
+int route_north_probes;
+int route_west_probes;
+
+function automatic void ledger_start();
+  route_sent.delete();
+  route_owed.delete();
+  route_got.delete();
+  route_north_probes = u_route_north.far_probes;
+  route_west_probes = u_route_west.far_probes;
+
+  // A reply left over from an earlier batch counts against the change
+  while (replies.size() > 0) route_got.push_back(replies.pop_front());
+endfunction
+
+task automatic ledger_send(held_command_t c);
+  /*verilator no_inline_task*/
+  route_sent.push_back(c);
+  commands_sent++;
+  u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c.k], c.write, c.addr, c.data));
+endtask
+
+// The reply leaves along the chip's route as it stands when this is called
+function automatic void ledger_owe(held_command_t c);
+  c.hops = depth[c.k];
+  route_owed.push_back(c);
+endfunction
+
+function automatic int replies_from(int k);
+  int n = 0;
+  foreach (route_got[i])
+    if (route_got[i].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[k]) n++;
+  return n;
+endfunction
+
+function automatic int replies_owed_by(int k);
+  int n = 0;
+  foreach (route_owed[i]) if (route_owed[i].k == k) n++;
+  return n;
+endfunction
+
+// Takes replies until every chip has sent as many as it owes
+task automatic ledger_collect(string what);
+  /*verilator no_inline_task*/
+  longint started = now_edge();
+  bit waiting = 1;
+  while (waiting && now_edge() - started < 30000 + 2000 * route_owed.size()) begin
+    @(posedge clk);
+    while (replies.size() > 0) route_got.push_back(replies.pop_front());
+    waiting = 0;
+    for (int k = 0; k < CHIPS; k++) if (replies_from(k) < replies_owed_by(k)) waiting = 1;
+  end
+  check(!waiting, $sformatf("%s: replies still missing %0d cycles after the last command", what,
+                            now_edge() - started));
+endtask
+
+task automatic ledger_command(held_command_t c, string what);
+  /*verilator no_inline_task*/
+  ledger_send(c);
+  ledger_owe(c);
+  ledger_collect(what);
+endtask
+
+// After `settle` cycles every chip must have sent exactly the replies it owes,
+// in order and with the expected values, and the moved chip must have sent
+// one PROBE per executed probe request on its north and west ports. A command
+// executed twice shows as one reply too many.
+task automatic ledger_check(string what, int settle);
+  /*verilator no_inline_task*/
+  int north_probes = 0;
+  int west_probes = 0;
+  wait_cycles(settle);
+  while (replies.size() > 0) route_got.push_back(replies.pop_front());
+
+  foreach (route_got[i])
+    if (model.index_of_id(route_got[i].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]) < 0)
+      fail($sformatf("%s: reply from an unknown chip %s", what,
+                     packet_str(route_got[i].kind, route_got[i].bits)));
+  for (int k = 0; k < CHIPS; k++) begin
+    held_command_t order [$];
+    rx_packet_t got [$];
+    foreach (route_owed[i]) if (route_owed[i].k == k) order.push_back(route_owed[i]);
+    foreach (route_got[i])
+      if (route_got[i].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[k])
+        got.push_back(route_got[i]);
+    check(got.size() == order.size(),
+          $sformatf("%s: chip %0d sent %0d replies, expected %0d", what, k, got.size(),
+                    order.size()));
+    foreach (got[i]) begin
+      automatic rx_packet_t p = got[i];
+      if (i >= order.size()) begin
+        fail($sformatf("%s: chip %0d executed a command a second time, extra reply %s", what, k,
+                       packet_str(p.kind, p.bits)));
+        continue;
+      end
+      check(is_reply_to(p, order[i]) && !p.bits[NBK_REPLY_ERROR] &&
+            ((p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] ^ order[i].reply) &
+             order[i].reply_mask) == 0 &&
+            p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(order[i].hops),
+            $sformatf("%s: chip %0d reply %0d is %s, expected %s %02h with %08h (mask %08h) at hop %0d",
+                      what, k, i, packet_str(p.kind, p.bits), order[i].write ? "write" : "read",
+                      order[i].addr, order[i].reply, order[i].reply_mask, order[i].hops));
+    end
+  end
+
+  foreach (route_sent[i])
+    if (route_sent[i].k == ROUTE_CHIP && route_sent[i].executed && route_sent[i].write &&
+        route_sent[i].addr == NBK_REG_ACTION) begin
+      if (route_sent[i].data[NBK_PORT_NORTH]) north_probes++;
+      if (route_sent[i].data[NBK_PORT_WEST]) west_probes++;
+    end
+  check(u_route_north.far_probes - route_north_probes == north_probes &&
+        u_route_west.far_probes - route_west_probes == west_probes,
+        $sformatf("%s: chip %0d sent %0d PROBEs north and %0d west, expected %0d and %0d", what,
+                  ROUTE_CHIP, u_route_north.far_probes - route_north_probes,
+                  u_route_west.far_probes - route_west_probes, north_probes, west_probes));
+  $display("%s: %0d commands sent, %0d replies owed, %0d received, %0d PROBEs north and %0d west",
+           what, route_sent.size(), route_owed.size(), route_got.size(),
+           u_route_north.far_probes - route_north_probes,
+           u_route_west.far_probes - route_west_probes);
+endtask
+
+function automatic int ledger_settle_cycles();
+  return 3000 + 600 * depth_max();
+endfunction
+
+// ACTION write that probes the new upstream port, sent while the chip is held
+function automatic held_command_t probe_request(int k, int port);
+  return held_cmd(k, 1, NBK_REG_ACTION, 32'b1 << port, 1, 32'h0, 32'h0);
+endfunction
+
+// The controller's ordered route change of chip k onto its port new_up. The
+// held commands go out between the hold reply and the releasing write, and a
+// held command for k that is executed answers after the release. The new
+// parent must not be in k's subtree, which holds for every move made here.
+//
+// After the release reply the old parent stops forwarding to k, and only
+// after that reply the new parent starts, so every command reaches k through
+// one of them at most. With the new parent's COMMAND_MASK opened before the
+// release, a copy of the releasing write (or of a held command) through it
+// could reach k after CMD_ENABLE has moved to that port and be executed a
+// second time. +old_route_order opens it before the held commands instead, to
+// show that the ledger catches the second execution. No registered test sets
+// it.
+task automatic ordered_route_change(int k, int new_up, logic [3:0] extra_mask,
+                                    held_command_t held [$], string what,
                                     output longint hold_reply_when);
   /*verilator no_inline_task*/
   automatic int p = neighbour(k, new_up);
   automatic int toward = (new_up + 2) % 4;
   automatic int old_parent = parent[k];
   automatic int old_port = parent_port[k];
-  automatic logic [3:0] mask_now = model.regs[k][NBK_REG_ROUTE][3:0];
-  command_t commands [$];
+  automatic int old_up = up_port[k];
+  automatic logic [31:0] hold_data = 32'(model.regs[k][NBK_REG_ROUTE][3:0]) | 32'h100;
+  automatic logic [31:0] release_data = (32'b1 << new_up) | 32'(extra_mask);
+  automatic logic [31:0] open_mask = model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << toward);
+  automatic bit mask_first = $test$plusargs("old_route_order");
+  held_command_t later [$];
+  held_command_t releasing;
 
   // No failover mask may hold a child's port
   write_reg(p, NBK_REG_ROUTE, model.regs[p][NBK_REG_ROUTE] & ~(32'b1 << toward));
+  ledger_start();
 
   // Hold, on the old route
-  route_write(k, 32'(mask_now) | 32'h100, up_port[k], what);
+  ledger_command(held_cmd(k, 1, NBK_REG_ROUTE, hold_data, 1, route_value(hold_data, old_up)), what);
   hold_reply_when = now_edge();
 
-  // New parent's command mask, then the releasing write on the new route
-  write_reg(p, NBK_REG_COMMAND_MASK, model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << toward));
+  if (mask_first) begin
+    $display("%s: +old_route_order, the new parent's COMMAND_MASK opens before the release", what);
+    ledger_command(rw_write(p, NBK_REG_COMMAND_MASK, open_mask), what);
+    model.note_write(p, NBK_REG_COMMAND_MASK, open_mask);
+  end
+
+  // Held commands and the releasing write back to back
+  foreach (held[i]) begin
+    ledger_send(held[i]);
+    if (held[i].executed && held[i].k == k) later.push_back(held[i]);
+    else if (held[i].executed) ledger_owe(held[i]);
+  end
   move_chip(k, new_up);
-  route_write(k, (32'b1 << new_up) | 32'(extra_mask), new_up, what);
-  write_reg(old_parent, NBK_REG_COMMAND_MASK,
-            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  releasing = held_cmd(k, 1, NBK_REG_ROUTE, release_data, 1, route_value(release_data, old_up));
+  ledger_send(releasing);
+  ledger_owe(releasing);
+  foreach (later[i]) ledger_owe(later[i]);
+  ledger_collect(what);
+
+  foreach (held[i])
+    if (held[i].executed && held[i].write) model.note_write(held[i].k, held[i].addr, held[i].data);
+  model.note_write(k, NBK_REG_ROUTE, release_data);
+  if (model.regs[k][NBK_REG_CMD_ENABLE][old_up]) begin
+    model.regs[k][NBK_REG_CMD_ENABLE][old_up] = 1'b0;
+    model.regs[k][NBK_REG_CMD_ENABLE][new_up] = 1'b1;
+  end
+
+  // Nothing else goes to k or below it until the new parent forwards to it
+  close_old_mask(old_parent, old_port, what);
+  if (!mask_first) begin
+    ledger_command(rw_write(p, NBK_REG_COMMAND_MASK, open_mask), what);
+    model.note_write(p, NBK_REG_COMMAND_MASK, open_mask);
+  end
+  ledger_command(held_cmd(k, 0, NBK_REG_ROUTE, 0, 1, route_value(release_data, new_up)), what);
+  ledger_check(what, ledger_settle_cycles());
+endtask
+
+task automatic close_old_mask(int old_parent, int old_port, string what);
+  /*verilator no_inline_task*/
+  automatic logic [31:0] mask = model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port);
+  ledger_command(rw_write(old_parent, NBK_REG_COMMAND_MASK, mask), what);
+  model.note_write(old_parent, NBK_REG_COMMAND_MASK, mask);
 endtask
 
 // A ROUTE write without hold that moves chip k onto its port new_up while it
-// sends. The new parent's command mask is set first, so that the releasing
-// read comes back on the new route.
+// sends, in the order of the ordered change: the write and its reply, the old
+// parent's COMMAND_MASK, the new parent's, then a read of ROUTE on the new
+// route. The caller starts and checks the ledger.
 task automatic unordered_route_change(int k, int new_up, string what);
   /*verilator no_inline_task*/
   automatic int p = neighbour(k, new_up);
   automatic int toward = (new_up + 2) % 4;
   automatic int old_parent = parent[k];
   automatic int old_port = parent_port[k];
-  write_reg(p, NBK_REG_ROUTE, model.regs[p][NBK_REG_ROUTE] & ~(32'b1 << toward));
-  write_reg(p, NBK_REG_COMMAND_MASK, model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << toward));
+  automatic int old_up = up_port[k];
+  automatic logic [31:0] data = 32'b1 << new_up;
+  automatic logic [31:0] keep = model.regs[p][NBK_REG_ROUTE] & ~(32'b1 << toward);
+  automatic logic [31:0] open_mask;
+  ledger_command(held_cmd(p, 1, NBK_REG_ROUTE, keep, 1, route_value(keep, up_port[p])), what);
+  model.note_write(p, NBK_REG_ROUTE, keep);
+  open_mask = model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << toward);
   move_chip(k, new_up);
-  route_write(k, 32'b1 << new_up, new_up, what);
-  write_reg(old_parent, NBK_REG_COMMAND_MASK,
-            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  ledger_command(held_cmd(k, 1, NBK_REG_ROUTE, data, 1, route_value(data, old_up)), what);
+  model.note_write(k, NBK_REG_ROUTE, data);
+  if (model.regs[k][NBK_REG_CMD_ENABLE][old_up]) begin
+    model.regs[k][NBK_REG_CMD_ENABLE][old_up] = 1'b0;
+    model.regs[k][NBK_REG_CMD_ENABLE][new_up] = 1'b1;
+  end
+  close_old_mask(old_parent, old_port, what);
+  ledger_command(rw_write(p, NBK_REG_COMMAND_MASK, open_mask), what);
+  model.note_write(p, NBK_REG_COMMAND_MASK, open_mask);
+  ledger_command(held_cmd(k, 0, NBK_REG_ROUTE, 0, 1, route_value(data, new_up)), what);
 endtask
+
+// Release after a failover. CMD_ENABLE moved with the failover, so the
+// forwarding moves from the old parent to the new one first, and the releasing
+// write keeps the current upstream port.
+task automatic failover_release(int k, int up, int old_parent, int old_port, string what);
+  /*verilator no_inline_task*/
+  automatic int p = neighbour(k, up);
+  automatic logic [31:0] data = 32'b1 << up;
+  automatic logic [31:0] open_mask = model.regs[p][NBK_REG_COMMAND_MASK] | (32'b1 << ((up + 2) % 4));
+  ledger_start();
+  close_old_mask(old_parent, old_port, what);
+  ledger_command(rw_write(p, NBK_REG_COMMAND_MASK, open_mask), what);
+  model.note_write(p, NBK_REG_COMMAND_MASK, open_mask);
+  move_chip(k, up);
+  ledger_command(held_cmd(k, 1, NBK_REG_ROUTE, data, 1, route_value(data, up)), what);
+  model.note_write(k, NBK_REG_ROUTE, data);
+  ledger_command(held_cmd(k, 0, NBK_REG_ROUTE, 0, 1, route_value(data, up)), what);
+  ledger_check(what, ledger_settle_cycles());
+endtask
+
+// The hold reply is the last packet on the old upstream line
+function automatic void expect_hold_reply_last(string what);
+  automatic int last = u_mon.rx_q.size() - 1;
+  check(last >= 0 && is_reply_packet(u_mon.rx_q[last]) &&
+        u_mon.rx_q[last].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[ROUTE_CHIP] &&
+        u_mon.rx_q[last].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
+        u_mon.rx_q[last].bits[NBK_REPLY_DATA_LO + 8],
+        $sformatf("%s: the last packet on the old upstream line is not the hold reply: %s", what,
+                  last >= 0 ? packet_str(u_mon.rx_q[last].kind, u_mon.rx_q[last].bits) : "none"));
+endfunction
+
+// The releasing reply is the first packet on the new upstream line (west)
+function automatic void expect_release_reply_first(string what);
+  check(u_route_west.rx_q.size() > 0 && is_reply_packet(u_route_west.rx_q[0]) &&
+        u_route_west.rx_q[0].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[ROUTE_CHIP] &&
+        u_route_west.rx_q[0].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
+        !u_route_west.rx_q[0].bits[NBK_REPLY_DATA_LO + 8],
+        $sformatf("%s: the first packet on the new upstream line is not the releasing reply: %s",
+                  what, u_route_west.rx_q.size() > 0 ?
+                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
+endfunction
 
 // Without hold, the packets of the moved subtree reach the controller on two
 // paths, and the specification orders them only as the chip sends them. We
@@ -384,6 +682,7 @@ endtask
 
 task automatic test_route_change();
   /*verilator no_inline_task*/
+  held_command_t held [$];
   longint first;
   longint hold_reply_when;
   int old_parent;
@@ -419,26 +718,14 @@ task automatic test_route_change();
   check(u_mon.sops_received > 0 && u_route_west.sops_received == 0,
         "route change: no traffic on the old upstream line, or some on the new one, before the change");
 
-  ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, "route change", hold_reply_when);
+  // A probe of the new port is held, and must leave exactly once
+  held.push_back(probe_request(ROUTE_CHIP, NBK_PORT_WEST));
+  ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, held, "route change", hold_reply_when);
 
   // Nothing after the hold reply on the old line; the releasing reply first on the new one
   old_line_sops = u_mon.sops_received;
-  begin
-    automatic int last = u_mon.rx_q.size() - 1;
-    check(last >= 0 && u_mon.rx_q[last].kind == NBK_KIND_CTRL &&
-          u_mon.rx_q[last].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
-          u_mon.rx_q[last].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE &&
-          u_mon.rx_q[last].bits[NBK_REPLY_DATA_LO + 8],
-          $sformatf("route change: the last packet on the old upstream line is not the hold reply: %s",
-                    last >= 0 ? packet_str(u_mon.rx_q[last].kind, u_mon.rx_q[last].bits) : "none"));
-  end
-  wait_cycles(2000);
-  check(u_route_west.rx_q.size() > 0 && u_route_west.rx_q[0].kind == NBK_KIND_CTRL &&
-        u_route_west.rx_q[0].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY &&
-        u_route_west.rx_q[0].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_ROUTE,
-        $sformatf("route change: the first packet on the new upstream line is not the releasing reply: %s",
-                  u_route_west.rx_q.size() > 0 ?
-                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
+  expect_hold_reply_last("route change");
+  expect_release_reply_first("route change");
 
   wait_cycles(16000);
   drain(20000);
@@ -504,6 +791,7 @@ task automatic unordered_phase();
   north_packets = u_route_north.packets_received;
 
   // North under traffic, then back west under traffic
+  ledger_start();
   unordered_route_change(c, NBK_PORT_NORTH, what);
   moved = now_edge();
   check(u_route_west.packets_received > west_packets,
@@ -521,8 +809,7 @@ task automatic unordered_phase();
   wait_cycles(1500);
   check(u_route_west.packets_received > west_packets,
         $sformatf("%s: no packet on the west line after the move back", what));
-
-  wait_cycles(8000);
+  ledger_check(what, 8000);
   drain(20000);
   restore_line_order(c, what);
   checked = compare_all(what);
@@ -570,6 +857,7 @@ endfunction
 
 task automatic test_failover();
   /*verilator no_inline_task*/
+  held_command_t held [$];
   int c = ROUTE_CHIP;
   int old_parent;
   int old_port;
@@ -624,12 +912,7 @@ task automatic test_failover();
   wait_failover_report(c, NBK_PORT_WEST, 20000, "failover");
   wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
   check(flushed, "failover: no flush marker (old north, new west) from the chip");
-  write_reg(new_parent, NBK_REG_COMMAND_MASK,
-            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << NBK_PORT_EAST));
-  move_chip(c, NBK_PORT_WEST);
-  route_write(c, 32'b1 << NBK_PORT_WEST, NBK_PORT_WEST, "failover");
-  write_reg(old_parent, NBK_REG_COMMAND_MASK,
-            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  failover_release(c, NBK_PORT_WEST, old_parent, old_port, "failover");
   wait_cycles(12000);
   drain(10000);
   take_flush_markers(c, markers);
@@ -656,10 +939,9 @@ task automatic test_failover();
   // Back onto the mended north line by the ordered procedure, mask {north, west}
   line_cut[down_line] = 0;
   wait_cycles(4000);
-  ordered_route_change(c, NBK_PORT_NORTH, 4'(1 << NBK_PORT_WEST), "failover return",
+  held.push_back(probe_request(c, NBK_PORT_NORTH));
+  ordered_route_change(c, NBK_PORT_NORTH, 4'(1 << NBK_PORT_WEST), held, "failover return",
                        hold_reply_when);
-  write_reg(new_parent, NBK_REG_COMMAND_MASK,
-            model.regs[new_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << NBK_PORT_EAST));
   wait_cycles(2000);
   check_nothing_since_compare("failover return");
 
@@ -683,12 +965,7 @@ task automatic test_failover();
   cut = now_edge();
   wait_failover_report(c, NBK_PORT_WEST, 20000, "failover, saturated");
   wait_fifo_empty(old_parent, old_port, 20000, "failover, saturated");
-  write_reg(new_parent, NBK_REG_COMMAND_MASK,
-            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << NBK_PORT_EAST));
-  move_chip(c, NBK_PORT_WEST);
-  route_write(c, 32'b1 << NBK_PORT_WEST, NBK_PORT_WEST, "failover, saturated");
-  write_reg(old_parent, NBK_REG_COMMAND_MASK,
-            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  failover_release(c, NBK_PORT_WEST, old_parent, old_port, "failover, saturated");
   wait_cycles(20000);
   drain(40000);
   markers.delete();
@@ -748,6 +1025,7 @@ endtask
 
 task automatic test_trig_route();
   /*verilator no_inline_task*/
+  held_command_t held [$];
   longint base;
   longint hold_reply_when;
   longint commit;
@@ -792,7 +1070,8 @@ task automatic test_trig_route();
     // The route change takes as long as it takes, so later triggers start
     // after it
     if (t == 4) begin
-      ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, "trig route", hold_reply_when);
+      held.push_back(probe_request(ROUTE_CHIP, NBK_PORT_WEST));
+      ordered_route_change(ROUTE_CHIP, NBK_PORT_WEST, 4'h0, held, "trig route", hold_reply_when);
       base = now_edge() + 200 - (t + 1) * 900;
     end
   end
@@ -899,44 +1178,10 @@ endtask
 // Commands to a held chip
 // -------------------------------------------------------------------
 
-typedef struct {
-  int k;
-  bit write;
-  logic [7:0] addr;
-  logic [31:0] data;
-  bit executed;
-  logic [31:0] reply;
-} held_command_t;
-
-function automatic held_command_t held_cmd(int k, bit write, logic [7:0] addr, logic [31:0] data,
-                                           bit executed, logic [31:0] reply);
-  held_command_t h;
-  h.k = k;
-  h.write = write;
-  h.addr = addr;
-  h.data = data;
-  h.executed = executed;
-  h.reply = reply;
-  return h;
-endfunction
-
-function automatic bit is_reply_to(rx_packet_t p, held_command_t h);
-  return p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[h.k] &&
-         p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == h.addr;
-endfunction
-
-function automatic bit is_reply_packet(rx_packet_t p);
-  return p.crc_ok && p.kind == NBK_KIND_CTRL &&
-         p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY;
-endfunction
-
 // The chip is held by a ROUTE write while every chip streams. Eight commands
 // follow for it, mixed with commands for the other chips, then the releasing
-// write: the first four held commands are executed and the rest refused.
-// Every command reaches the held chip on its old path only, because the new
-// parent opens its command mask after the release. Opened before, the
-// release's copy through the new parent could arrive once CMD_ENABLE has moved
-// and be executed a second time.
+// write: the first four held commands are executed and the rest refused. The
+// refused ACTION write would probe the new port, and no PROBE may leave.
 task automatic test_route_hold_commands();
   /*verilator no_inline_task*/
   int c = ROUTE_CHIP;
@@ -951,7 +1196,6 @@ task automatic test_route_hold_commands();
   int old_line_sops;
   longint first;
   longint hold_reply_when;
-  longint started;
   logic [31:0] refused_before;
   logic [31:0] pkt_out_before;
   logic [31:0] value;
@@ -959,9 +1203,6 @@ task automatic test_route_hold_commands();
   logic [31:0] trim_value;
   held_command_t sent [$];
   held_command_t expected_held [$];
-  held_command_t releasing;
-  rx_packet_t got [CHIPS][$];
-  int expected_count [CHIPS];
   bring_up();
   old_parent = parent[c];
   old_port = parent_port[c];
@@ -971,8 +1212,6 @@ task automatic test_route_hold_commands();
   check(MON_CHIP == old_parent && MON_PORT == old_port,
         "hold commands: the bench monitor does not listen on the old upstream line");
   read_reg(c, NBK_REG_HOLD_REFUSED, refused_before);
-  write_reg(new_parent, NBK_REG_ROUTE, model.regs[new_parent][NBK_REG_ROUTE] &
-            ~(32'b1 << ((new_up + 2) % 4)));
 
   model.start_window();
   sync_tile();
@@ -988,24 +1227,18 @@ task automatic test_route_hold_commands();
   check(u_mon.sops_received > 0 && u_route_west.sops_received == 0,
         "hold commands: no traffic on the old upstream line, or some on the new one, before the hold");
 
-  route_write(c, 32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100, old_up, "hold commands");
-  hold_reply_when = now_edge();
-  old_line_sops = u_mon.sops_received;
-
   // Held: the first four are executed, among them a ROUTE write with hold 1
   expected_held.push_back(held_cmd(c, 1, NBK_REG_SCRATCH, scratch_value, 1, scratch_value));
   expected_held.push_back(held_cmd(c, 0, NBK_REG_SCRATCH, 0, 1, scratch_value));
   expected_held.push_back(held_cmd(c, 1, NBK_REG_ROUTE, 32'h100 | (32'b1 << old_up), 1,
-                                   32'h100 | (32'b1 << old_up) | (32'(old_up) << 12) | (32'b1 << 14)));
+                                   route_value(32'h100 | (32'b1 << old_up), old_up)));
   expected_held.push_back(held_cmd(c, 0, NBK_REG_TRIM_BASE, 0, 1, trim_value));
-  expected_held.push_back(held_cmd(c, 1, NBK_REG_ACTION, 32'h10, 0, 0));
+  expected_held.push_back(held_cmd(c, 1, NBK_REG_ACTION, 32'h10 | (32'b1 << new_up), 0, 0));
   expected_held.push_back(held_cmd(c, 1, NBK_REG_SCRATCH, 32'hDEAD_0002, 0, 0));
   expected_held.push_back(held_cmd(c, 1, NBK_REG_TRIM_BASE, 32'h7654_3210, 0, 0));
   expected_held.push_back(held_cmd(c, 0, NBK_REG_HOLD_REFUSED, 0, 0, 0));
-  releasing = held_cmd(c, 1, NBK_REG_ROUTE, 32'b1 << new_up, 1,
-                     (32'b1 << new_up) | (32'(old_up) << 12) | (32'b1 << 14));
 
-  // Commands for the other chips in between, the old parent's among them
+  // Commands for the other chips in between, the old and new parents' among them
   foreach (expected_held[i]) begin
     sent.push_back(expected_held[i]);
     if (!expected_held[i].executed) refused++;
@@ -1014,103 +1247,22 @@ task automatic test_route_hold_commands();
       3: sent.push_back(held_cmd(new_parent, 0, NBK_REG_SCRATCH, 0, 1,
                                  model.regs[new_parent][NBK_REG_SCRATCH]));
       5: sent.push_back(held_cmd(ROOT, 0, NBK_REG_ROUTE, 0, 1,
-                                 (32'b1 << up_port[ROOT]) | (32'(up_port[ROOT]) << 12) | (32'b1 << 14)));
+                                 route_value(32'b1 << up_port[ROOT], up_port[ROOT])));
       6: sent.push_back(held_cmd(old_parent, 0, NBK_REG_SCRATCH, 0, 1, 32'h0BAD_0001));
       default: ;
     endcase
   end
-  sent.push_back(releasing);
-  replies.delete();
-  foreach (expected_count[k]) expected_count[k] = 0;
-  foreach (sent[i]) begin
-    if (sent[i].executed) expected_count[sent[i].k]++;
-    u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[sent[i].k], sent[i].write,
-                                                  sent[i].addr, sent[i].data));
-  end
-  commands_sent += sent.size();
-
-  // Replies by chip, in arrival order, until all are in and a while after
-  started = now_edge();
-  begin
-    automatic bit waiting = 1;
-    while (waiting && now_edge() - started < 30000 + 2000 * sent.size()) begin
-      @(posedge clk);
-      while (replies.size() > 0) begin
-        automatic rx_packet_t p = replies.pop_front();
-        automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
-        if (k < 0) fail($sformatf("hold commands: reply from an unknown chip %s",
-                                  packet_str(p.kind, p.bits)));
-        else got[k].push_back(p);
-      end
-      waiting = 0;
-      foreach (expected_count[k]) if (got[k].size() < expected_count[k]) waiting = 1;
-    end
-  end
-  wait_cycles(3000);
-  while (replies.size() > 0) begin
-    automatic rx_packet_t p = replies.pop_front();
-    automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
-    if (k >= 0) got[k].push_back(p);
-  end
-  move_chip(c, new_up);
-
-  // Every chip's replies in its command order, once each, with the model's values
-  for (int k = 0; k < CHIPS; k++) begin
-    held_command_t order [$];
-    if (k == c) begin
-      order.push_back(releasing);
-      foreach (expected_held[i]) if (expected_held[i].executed) order.push_back(expected_held[i]);
-    end else begin
-      foreach (sent[i]) if (sent[i].k == k && sent[i].executed) order.push_back(sent[i]);
-    end
-    check(got[k].size() == order.size(),
-          $sformatf("hold commands: chip %0d sent %0d replies, expected %0d", k, got[k].size(),
-                    order.size()));
-    foreach (got[k][i]) begin
-      automatic rx_packet_t p = got[k][i];
-      if (i >= order.size()) begin
-        fail($sformatf("hold commands: chip %0d extra reply %s", k, packet_str(p.kind, p.bits)));
-        continue;
-      end
-      check(is_reply_to(p, order[i]) && !p.bits[NBK_REPLY_ERROR] &&
-            p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] == order[i].reply &&
-            p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[k]),
-            $sformatf("hold commands: chip %0d reply %0d is %s, expected %s %02h with %08h at hop %0d",
-                      k, i, packet_str(p.kind, p.bits), order[i].write ? "write" : "read",
-                      order[i].addr, order[i].reply, depth[k]));
-    end
-  end
-
-  // Nothing after the hold reply on the old line, the releasing reply first on the new one
-  check(u_mon.sops_received == old_line_sops,
-        $sformatf("hold commands: %0d packets on the old upstream line after the hold reply",
-                  u_mon.sops_received - old_line_sops));
-  check(u_route_west.rx_q.size() > 0 && is_reply_packet(u_route_west.rx_q[0]) &&
-        is_reply_to(u_route_west.rx_q[0], releasing) &&
-        u_route_west.rx_q[0].bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] == releasing.reply,
-        $sformatf("hold commands: the first packet on the new upstream line is not the releasing reply: %s",
-                  u_route_west.rx_q.size() > 0 ?
-                  packet_str(u_route_west.rx_q[0].kind, u_route_west.rx_q[0].bits) : "none"));
-
-  // Executed writes in the model, then the new parent's command mask
-  foreach (expected_held[i])
-    if (expected_held[i].executed && expected_held[i].write)
-      model.note_write(c, expected_held[i].addr, expected_held[i].data);
-  model.note_write(c, NBK_REG_ROUTE, releasing.data);
-  model.regs[c][NBK_REG_CMD_ENABLE] = 32'b1 << new_up;
-  foreach (sent[i])
-    if (sent[i].k != c && sent[i].write) model.note_write(sent[i].k, sent[i].addr, sent[i].data);
-  write_reg(new_parent, NBK_REG_COMMAND_MASK,
-            model.regs[new_parent][NBK_REG_COMMAND_MASK] | (32'b1 << ((new_up + 2) % 4)));
-  write_reg(old_parent, NBK_REG_COMMAND_MASK,
-            model.regs[old_parent][NBK_REG_COMMAND_MASK] & ~(32'b1 << old_port));
+  ordered_route_change(c, new_up, 4'h0, sent, "hold commands", hold_reply_when);
+  old_line_sops = u_mon.sops_received;
+  expect_hold_reply_last("hold commands");
+  expect_release_reply_first("hold commands");
 
   // Refused writes changed nothing and cleared no counter
   expect_reg(c, NBK_REG_HOLD_REFUSED, refused_before + 32'(refused));
   expect_reg(c, NBK_REG_SCRATCH, scratch_value);
   expect_reg(c, NBK_REG_TRIM_BASE, trim_value);
   expect_reg(c, NBK_REG_CMD_ENABLE, 32'b1 << new_up);
-  expect_reg(c, NBK_REG_ROUTE, (32'b1 << new_up) | (32'(new_up) << 12) | (32'b1 << 14));
+  expect_reg(c, NBK_REG_ROUTE, route_value(32'b1 << new_up, new_up));
   expect_reg(c, NBK_REG_STATUS, 32'h0, 32'h40);
   read_port_counter(c, old_up, NBK_PREG_PKT_OUT, value);
   check(pkt_out_before > 0 && value > pkt_out_before,
@@ -1120,6 +1272,9 @@ task automatic test_route_hold_commands();
   // The streams of every chip: nothing lost, duplicated or reordered
   wait_cycles(16000);
   drain(20000);
+  check(u_mon.sops_received == old_line_sops,
+        $sformatf("hold commands: %0d packets on the old upstream line after the hold reply",
+                  u_mon.sops_received - old_line_sops));
   checked = compare_all("hold commands");
   check(checked >= CHIPS * 20, $sformatf("hold commands: only %0d records checked", checked));
   no_error_reports("hold commands");
