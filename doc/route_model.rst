@@ -1,13 +1,15 @@
 Route protocol model
 ====================
 
-The route protocol of the router is checked with two Murphi models that
+The route protocol of the router is checked with three Murphi models that
 Rumur explores exhaustively. ``model/route.m`` works at the level of packets
 and flow-control messages and contains the controller, three chips, their data
 FIFOs, the hold bit, the ordered route change and failover.
 ``model/route_pipe.m`` follows one chip's upstream output stage cycle by cycle
 through a failover, because the router binds a packet to a port before the
-packet starts. Both run with ``make model``.
+packet starts. ``model/route_cmd.m`` follows the copies of the controller's
+commands that reach a moved chip, and checks that none is executed twice. All
+three run with ``make model``.
 
 Message model
 -------------
@@ -70,6 +72,9 @@ whose reply the controller waits for:
 #. If the old parent was the sibling, give it back its backup port with mask
    {R, *C*}.
 
+The ``COMMAND_MASK`` writes of the specification's procedure have no
+counterpart here, because the model does not flood commands (see below).
+
 After a ``FAILOVER`` report the controller clears hold on the chip, with a
 ``ROUTE`` write of its current mask and hold 0, once it has seen the chip's
 flush marker, or once a read of the old parent's ``FIFO_LEVEL`` for that port
@@ -127,7 +132,9 @@ What the model leaves out
   locked port.
 * Flooding of commands, ``COMMAND_MASK`` and ``CMD_ENABLE`` are abstracted:
   every port other than the upstream port is downstream, and a command reaches
-  its chip when every link on its chain of upstream ports works.
+  its chip when every link on its chain of upstream ports works. A command
+  therefore reaches its chip once or not at all, and this model cannot show
+  a command executed twice. The command model below covers that.
 * Weighted round-robin is replaced by a free choice among inputs with a
   packet, so every arbitration order is covered, and the reply to a write is
   not forced to be the first packet on the new port.
@@ -311,3 +318,67 @@ The hold bit itself is read the same way (the router reads ``ROUTE`` in the
 cycle after the write), and the same stage carries the hold reply. Hold is not
 released while a packet waits, so the model checks only the failover path.
 The ordered route change of the message model covers the hold write.
+
+Command model
+-------------
+
+A chip forwards only the command copies it takes, and takes them only on the
+port of ``CMD_ENABLE``, which moves with its upstream port. A second copy of
+a command can therefore reach a chip only through a second neighbour, around
+a route change. ``model/route_cmd.m`` has the controller, the moved chip, its
+old parent on port a and its new parent on port b. Each parent takes the
+controller's commands in the order they were sent, executes its own
+``COMMAND_MASK`` writes and forwards a command for the chip while its mask
+holds the chip's port. Each line to the chip is a queue, and the chip takes
+the oldest copy of either line in any interleaving. It executes a copy that
+arrives on its ``CMD_ENABLE`` port and drops any other, and a ``ROUTE``
+write it executes moves ``CMD_ENABLE`` to the port that write selects. Loss
+of lock moves ``CMD_ENABLE`` to the other port at any moment, up to twice
+per run. The controller waits for a reply where the procedure says so, and
+may give up waiting for a command to the chip, which a failover can make the
+chip drop.
+
+The model runs the two procedures of the interface specification (sections
+Hold and ordered route change, and Failover):
+
+* the ordered change: hold, one held ``ACTION`` write, the releasing write,
+  the old parent's ``COMMAND_MASK`` without the chip, the new parent's with
+  it, then two more commands for the chip;
+* the release after a failover to port b: one command for the chip sent
+  before the controller knew, the two ``COMMAND_MASK`` writes, a releasing
+  write that keeps port b, then two more commands.
+
+The invariant is that no command is executed twice. The model passes with
+5,387 states and 15,065 rule firings in under a second, and reaches its cover
+statements: the releasing write and a later command executed without a
+failover, a copy dropped at a port without ``CMD_ENABLE``, a failover in the
+middle of the ordered change, a wait given up, and every command after a
+failover executed. Scratch copies with these changes to the procedures gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - result
+   * - the new parent's mask opened after the hold reply, before the held
+       command and the releasing write
+     - a command executed twice (1,649 states, and 331 with failovers
+       turned off)
+   * - after a failover, the new parent's mask opened and the releasing
+       write sent before the old parent's mask is closed
+     - a command executed twice after a second failover (986 states)
+   * - the new parent's mask opened before the old one is closed, with
+       nothing for the chip sent between the two writes
+     - passes (4,901 states)
+   * - a command for the chip sent between the releasing write and the old
+       parent's mask write, with the old mask closed first
+     - passes (6,124 states), the command is executed once or lost
+
+The last two rows are why the specification asks the controller to close
+the old mask first and to send nothing for the chip until the new mask's
+reply. Either is enough for one execution, and closing first turns such a
+mistake into a lost command instead of a doubled one.
+
+The model leaves out the chip's subtree, whose chips each have one
+neighbour that forwards to them, and an old parent that cannot be reached
+when its mask is to be closed.
