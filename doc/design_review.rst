@@ -6,7 +6,7 @@ the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
-form. "Not yet" means the covering test does not exist yet, and the
+form, and row 28 is one found in the specification's controller procedure. "Not yet" means the covering test does not exist yet, and the
 README lists it.
 
 .. list-table::
@@ -266,3 +266,25 @@ README lists it.
        is the first character in normal mode after a test mode of 127
        characters or more.
      - ``link_prbs``, ``link_loopback``.
+   * - 28
+     - The ordered route change opened the new parent's ``COMMAND_MASK``
+       before the releasing write. The new parent then forwarded copies of
+       the releasing write and of the held commands to the moved chip, and
+       a copy that arrived after ``CMD_ENABLE`` had moved to its port was
+       executed a second time. A held ``ACTION`` write could probe or clear
+       counters twice.
+     - high
+     - The releasing write goes first and its reply is awaited. Then the
+       old parent's ``COMMAND_MASK`` drops the chip, and only after that
+       reply the new parent's takes it, so at most one neighbour forwards
+       any command to a chip. After a failover the masks move in the same
+       order before a release that does not move the chip. No RTL change.
+     - ``tile_route_change``, ``tile_route_hold_commands``,
+       ``tile_trig_route``, ``tile_failover`` (every reply of a route
+       change counted, one held probe counted at the moved chip's
+       transmitter). Run once with the test argument ``+old_route_order``,
+       ``tile_route_change`` and ``tile_route_hold_commands`` fail on a
+       second reply to the releasing write, and the held probe still left
+       once. The command model (``make model``) checks the procedure with
+       failovers at any moment, and fails on a scratch copy with the old
+       order.
