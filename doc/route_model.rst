@@ -247,7 +247,7 @@ Results
 ~~~~~~~
 
 The final model has 2,865,981 states and 13,757,435 rule firings, and passes,
-with all cover statements reached, in 116 to 143 s on 2 threads (about 420 MB). The five
+with all cover statements reached, in 116 to 164 s on 2 threads (about 420 MB). The five
 failing versions stopped after 24 to 722,423 states. To show that the checks
 can fire, faults were planted in scratch copies of the final model:
 
