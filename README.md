@@ -243,9 +243,25 @@ test or a weakness, with its reason.
   within one lock window (`LOCK_CFG.window` characters) can make the far
   receiver lose lock at the reset values of `LOCK_CFG`.
 - A packet that a chip starts toward its parent after the parent's receiver
-  has already lost lock is lost without a count on either chip, because
-  neither can tell it from a delivered one. A packet cut on the line is
-  counted in the parent's `ABORT`.
+  has already lost lock never reaches the parent and is not in its `ABORT`.
+  The loss on that line is `PKT_OUT` of the chip's old upstream port minus
+  `PKT_IN` of the parent's port, from a common start such as the chip reset
+  (interface specification, Router, One-way link cut). `tile_cut_one_way`
+  checks this for cuts of the child-to-parent line only, on one seed and for
+  a leaf chip, whose lost packets all have one source. After a failover with
+  both lines cut the rule is stated but not tested.
+- The recovery from a one-way cut needs the old parent to send the child two
+  commands, but the parent keeps the last flow-control state it took from
+  the child. If that state was XOFF at the cut (two or more commands in the
+  child's command queue), the parent never sends the child a packet again
+  and the child stays on the dead line. The specification asks the
+  controller to send the commands for the chips below the child one at a
+  time, which keeps that queue short. No test makes this case happen.
+- In `tile_cut_one_way` the old parent's `FIFO_LEVEL` reads 0 at the first
+  read of the recovery in both cuts, because the `LOCK_LOST` report reaches
+  the controller behind the child's packets, so the ordering reason for that
+  step is not exercised. A copy of the test without the step failed only
+  because the hold reply then left on the new port.
 - The transmitter chooses a packet's start-of-packet from the router's offer
   in the same cycle, a path from the router's queues through the 8b10b
   encoder. The link transmitter's layout meets the depth-based port budget
@@ -290,9 +306,8 @@ test or a weakness, with its reason.
 - The counter checks of `tile_modes_counters` are exact for `PKT_IN` and
   `PKT_OUT` only on a quiet tile with one command at a time and check
   `KCHAR_OUT` only against a bound of one flow-control character per 128
-  characters. `XOFF_TIME` is seen only at zero and `FIFO_OVERFLOW` is never
-  moved on the tile, because every far end obeys XOFF and resends it, so the
-  overflow event is tested at the router only (`router_fifo_threshold`).
+  characters. `XOFF_TIME` is seen only at zero. `FIFO_OVERFLOW` moves on
+  the tile only in `tile_queue_overflow`, whose far end ignores XOFF.
   Back-to-back failovers are likewise tested at unit level only
   (`router_design_failover_link`), one failover at a time on the tile. The
   error counters (`CODE_ERR`, `DISP_ERR`, `CRC_ERR`, `FIELD_ERR`,
@@ -359,11 +374,31 @@ test or a weakness, with its reason.
   specification does not say how a command over the hop limit with no port
   or several ports to be forwarded on is counted. Broadcasts executed at the
   limit are not tested on the tile.
-- The ordered route change of the specification opens the new parent's
-  `COMMAND_MASK` before the releasing write. A copy of that write through
-  the new parent can then be executed a second time after `CMD_ENABLE` has
-  moved. The tile bench's route change discards such a second reply, and
-  `tile_route_hold_commands` opens the mask after the release instead.
+- The ordered route change sends the releasing write over the old path. It
+  then removes the chip from the old parent's `COMMAND_MASK` and only after
+  that reply adds it to the new parent's, so at most one neighbour forwards
+  any command to a chip (interface specification, Hold and ordered route
+  change). The tile route tests count every reply of a route change and the
+  PROBEs of one held `ACTION` write, and the command model (`make model`)
+  checks the order with failovers at any moment. Not run on the tile: a
+  failover of the moved chip between the two `COMMAND_MASK` writes, and a
+  TRIG or SYNC during the change. An old parent that cannot be reached when
+  its mask is to be closed is covered neither by the specification nor by
+  the model. The PROBE count of the held write has not been seen to fail:
+  in the two runs with the old order only the releasing write ran twice,
+  because the held write's copy through the new parent arrived before
+  `CMD_ENABLE` moved and was dropped.
+- Outside the route changes, the tile bench's `run_commands` matches a
+  reply by chip and address and drops replies left from an earlier batch, so
+  a second execution there goes unseen.
+- `tile_queue_overflow` checks the dropping rule only while the upstream
+  path is held, where the drops form one run, and only with the chip's own
+  hits out of the way before the block. No tile test stores a packet that
+  found a full data FIFO at its start-of-packet because room appeared before
+  its end, and no tile test overflows a command queue. The 4,096-cycle
+  spacing of FIFO_OVERFLOW reports is not checked, and `PKT_IN` of the
+  overflowing port is not checked, because the specification does not say
+  whether a packet dropped at a full queue counts as received.
 - The channel controller has an independent unit bench (`dv/channel`), whose
   reference model was written from the specification alone. It keeps
   injections at least five cycles apart, changes `HOLDOFF`, `SAMPLES` and the
