@@ -1032,13 +1032,14 @@ module nbk_channel_tb;
   task automatic final_checks();
     for (int kind = 0; kind < EV_KINDS; kind++)
       `NBK_CHECK_EQ(expected_events[kind].size(), 0, $sformatf("events of kind %0d left", kind));
-    `NBK_CHECK(
-        saturated_events >= saturated_runs, $sformatf(
-        "run_saturated_event %0d times for %0d saturated runs", saturated_events, saturated_runs));
-    `NBK_CHECK(saturated_events <= saturating_joins, $sformatf(
-               "run_saturated_event %0d times for %0d saturating joins",
+    // One event per saturated run. A run whose span crossed a sync is not
+    // judged by the model and may or may not have saturated.
+    `NBK_CHECK(saturated_events >= saturated_runs &&
+                   saturated_events <= saturated_runs + unknown_spans, $sformatf(
+               "run_saturated_event %0d times for %0d saturated runs and %0d runs of unknown span",
                saturated_events,
-               saturating_joins));
+               saturated_runs,
+               unknown_spans));
     require(hits_out >= target_entries / 2, "enough hits");
     case (test_name)
       "random": begin

@@ -131,6 +131,7 @@ module nbk_channel_design_tb;
   bit                 expect_start_next = 0;
 
   bit                 run_open = 0;
+  bit                 run_saturated = 0;
   entry_t             run_entry;
 
   bit                 inject_pending = 0;
@@ -303,8 +304,9 @@ module nbk_channel_design_tb;
       want_drop = 1;
       drops++;
       if (!run_open) begin
-        run_open  = 1;
-        run_entry = '{1, item.stamp, item.epoch, 0, '0, 1, 0};
+        run_open      = 1;
+        run_saturated = 0;
+        run_entry     = '{1, item.stamp, item.epoch, 0, '0, 1, 0};
       end else begin
         logic [31:0] offset = item.stamp - run_entry.stamp;
         bit          clipped = 0;
@@ -316,8 +318,9 @@ module nbk_channel_design_tb;
         end else begin
           run_entry.span = int'(offset);
         end
-        want_saturated = clipped;
-        if (clipped) saturations++;
+        want_saturated = clipped && !run_saturated;
+        if (want_saturated) saturations++;
+        if (clipped) run_saturated = 1;
       end
       item_valid = 0;
     end

@@ -472,6 +472,20 @@ module nbk_channel (
     end
   end
 
+  // One saturation event per run
+  reg  run_saturated_reg;
+  wire run_clip = run_join && (count_clip || span_clip);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run_saturated_reg <= 1'b0;
+    end else if (run_write || !run_open_reg) begin
+      run_saturated_reg <= 1'b0;
+    end else if (run_clip) begin
+      run_saturated_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (run_join) begin
       run_count_reg <= run_count_now;
@@ -505,6 +519,6 @@ module nbk_channel (
   assign drop_event          = item_drop;
   assign timeout_event       = abort;
   assign late_done_event     = late_done;
-  assign run_saturated_event = run_join && (count_clip || span_clip);
+  assign run_saturated_event = run_clip && !run_saturated_reg;
 
 endmodule
