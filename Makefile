@@ -61,9 +61,8 @@ CC ?= cc
 TEST_TIMEOUT_DEFAULT := 600
 # A wall-clock limit only stops a hung run; the testbench's cycle watchdog is
 # the check. Coverage counting and a loaded machine both slow a run down, so
-# the limits are stretched by this factor in a coverage run. Mutant copies
-# run at a low priority beside the tests and build at -O0, so theirs are
-# stretched too.
+# the limits are stretched by this factor in a coverage run, which is also
+# how mutant copies are built.
 TIMEOUT_SCALE ?= $(if $(COVERAGE)$(MUTANT),4,1)
 MODEL_TIMEOUT := 300
 COVERAGE_GOAL := 90
@@ -191,11 +190,7 @@ elab-selftest:
 
 # Tests
 
-# Mutant copies compile their C++ at -O0. Their tests are short, and the
-# router bench took 91 s of processor time to build at -O0 against 398 s at
-# Verilator's -Os, for a test that ran 55 s instead of 15 s.
-MUTANT_OPT ?= -O0
-bench_opt = $(if $(MUTANT),$(MUTANT_OPT),$(BENCH_$(1)_OPT))
+bench_opt = $(BENCH_$(1)_OPT)
 
 define BENCH_RULES
 $$(BENCH_DIR)/$(1)/sim: FORCE
@@ -302,16 +297,19 @@ coverage:
 # CI runs the tests once, on benches built with coverage, so that one run
 # gives both the verdicts and the coverage. Lint, elab and the proofs run
 # beside the tests, and the mutants at a lower priority, so the tile tests
-# keep their cores and the mutants take the ones left idle. The other steps'
-# output follows the tests' output.
+# keep their cores and the mutants take the ones left idle. A mutant row
+# starts when its test has passed in this run, whose bench then serves the
+# copy from the compiler cache. The other steps' output follows the tests'
+# output, and the last line gives the processor time of every step.
 CI_STEPS := lint elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD)/ci
 	@start=$$SECONDS; status=0; \
 	for step in $(CI_STEPS); do \
-	  priority=0; if [ $$step = mutants ]; then priority=10; fi; \
-	  ( begin=$$SECONDS; nice -n $$priority $(MAKE) --no-print-directory $$step; code=$$?; \
+	  priority=0; options=; \
+	  if [ $$step = mutants ]; then priority=10; options=MUTANTS_BESIDE=1; fi; \
+	  ( begin=$$SECONDS; nice -n $$priority $(MAKE) --no-print-directory $$step $$options; code=$$?; \
 	    times > $(BUILD)/ci/$$step.times; \
 	    echo "ci: $$step finished in $$((SECONDS - begin)) s," \
 	      "$$(scripts/cpu_seconds.sh $(BUILD)/ci/$$step.times) s CPU"; \
@@ -327,7 +325,10 @@ ci:
 	  wait $$pid || status=1; \
 	  cat $(BUILD)/ci/$$step.log; \
 	done; \
-	echo "ci: finished in $$((SECONDS - start)) s"; \
+	times > $(BUILD)/ci/total.times; \
+	cpu=$$(scripts/cpu_seconds.sh $(BUILD)/ci/total.times); \
+	if [ -z "$$cpu" ]; then echo "ci: FAILED, no processor time"; status=1; fi; \
+	echo "ci: finished in $$((SECONDS - start)) s, $$cpu s CPU in all steps"; \
 	exit $$status
 
 # Murphi models, each cut off after five minutes
@@ -360,9 +361,12 @@ model:
 	done; \
 	exit $$status
 
-# Mutants listed in dv/mutants/mutants.tsv
+# Mutants listed in dv/mutants/mutants.tsv, or only the rows named in
+# ROWS="M001 M007". Copies build as in make coverage. MUTANTS_BESIDE=1 takes
+# the baseline from a coverage run started at the same time, as in make ci.
 mutants:
-	@$(PYTHON) scripts/mutants.py run
+	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --output-groups $(OUTPUT_GROUPS) \
+	  $(if $(MUTANTS_BESIDE),--beside $(BUILD)/cov/test) $(addprefix --id ,$(ROWS))
 
 # Verible formatting. make lint checks every RTL source and checker.
 FORMAT_FILES := $(wildcard rtl/*/*.v rtl/*/*.sv dv/*/*.sv)

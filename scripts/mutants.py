@@ -2,7 +2,7 @@
 """Draw one-line RTL mutants and run each against the test that should catch it.
 
   mutants.py draw --unit NAME --files GLOB --count N --test TEST --seed S
-  mutants.py run [--id ID ...]
+  mutants.py run [--id ID ...] [--jobs N] [--beside DIR]
   mutants.py relocate
 
 Every row is a deliberate test bug: run applies it to a copy of the tree and
@@ -24,17 +24,25 @@ seeded from the seed, file and line, from the operators that apply to it.
 
 The table (tab separated: id, unit, file, line, old text, new text, test)
 only grows. run applies each row to a copy of the tree in build/mutants/ID,
-runs its test there and classifies it:
+runs its test there on a bench built for coverage, as in make coverage, and
+classifies it:
 
   KILLED       the test failed its checks or its cycle watchdog
   SURVIVED     the test passed
-  BUILD-ERROR  the bench did not build
+  BUILD-ERROR  the bench did not build, or its simulator could not be started
   TIMEOUT      the wall clock ran out
   LINE-GONE    the old text is no longer on that line
   NO-BASELINE  the test fails or is missing on the unchanged tree
 
 Only KILLED counts. Any other result fails the run unless the row is listed
 in the waiver file (id, reason), which may hold at most two rows.
+
+The baseline runs the tests on an unchanged copy first, which also fills the
+compiler cache for the copies. With --beside DIR it comes instead from a
+coverage test run of this tree that writes its results to DIR and starts at
+the same time (make ci). Only results written after this run started count,
+and a row starts once its test has a result. A test without a result when
+that run has written its summary has no baseline.
 
 relocate follows edits of the RTL: a row whose old text has moved to another
 line of its file gets that line's number (the nearest one if the text occurs
@@ -55,6 +63,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
@@ -415,15 +424,16 @@ def copy_tree(destination):
             shutil.copy2(source, destination)
 
 
-def run_tests(tree, tests, jobs, timeout):
+def run_tests(tree, tests, jobs, groups, timeout):
     """Run tests in a copied tree; returns {test: raw outcome or None}."""
     # Variables given to an outer make (COVERAGE, BUILD) must not reach the copies
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    # The C++ split of the main tree, so the compiler cache serves the copies
-    command = ["make", "--no-print-directory", "test", f"T={' '.join(tests)}", "MUTANT=1",
-               f"JOBS={jobs}", f"OUTPUT_GROUPS={os.cpu_count() or 2}"]
+    # Flags and C++ split as in the coverage run, so that the compiler cache
+    # serves every file a mutation leaves unchanged
+    command = ["make", "--no-print-directory", "test", f"T={' '.join(tests)}", "COVERAGE=1",
+               "MUTANT=1", f"JOBS={jobs}", f"OUTPUT_GROUPS={groups}"]
     with open(os.path.join(tree, "run.log"), "w", encoding="utf-8") as log:
         process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
@@ -436,12 +446,44 @@ def run_tests(tree, tests, jobs, timeout):
             return {test: "TIMEOUT" for test in tests}
     outcomes = {}
     for test in tests:
-        result = os.path.join(tree, "build", "test", f"{test}.result")
-        outcomes[test] = open(result).read().split()[0] if os.path.exists(result) else None
+        outcomes[test] = read_result(os.path.join(tree, "build", "cov", "test", f"{test}.result"))
     return outcomes
 
 
-def run_one(row, baseline, compile_jobs, timeout):
+def read_result(path, since=None):
+    """Raw outcome in a test's result file, or None."""
+    try:
+        if since is not None and os.path.getmtime(path) < since:
+            return None
+        fields = open(path, encoding="utf-8").read().split()
+    except OSError:
+        return None
+    return fields[0] if fields else None
+
+
+def beside_baseline(directory, tests, baseline, since, limit):
+    """Take the results of the run beside as they come; True when it is over."""
+    for test in tests:
+        if test not in baseline:
+            outcome = read_result(os.path.join(directory, f"{test}.result"), since)
+            if outcome is not None:
+                baseline[test] = outcome
+                if outcome != "PASS":
+                    print(f"mutants: {test} does not pass on the unchanged tree ({outcome})")
+    summary = os.path.join(directory, "summary.txt")
+    over = os.path.exists(summary) and os.path.getmtime(summary) >= since
+    if time.time() - since > limit:
+        print(f"mutants: no summary in {directory} after {limit} s")
+        over = True
+    if over:
+        for test in tests:
+            if test not in baseline:
+                print(f"mutants: {test} has no result in {directory}")
+                baseline[test] = None
+    return over
+
+
+def run_one(row, baseline, groups, timeout):
     if baseline.get(row["test"]) != "PASS":
         return "NO-BASELINE"
     tree = os.path.join(ROOT, WORK, row["id"])
@@ -456,11 +498,13 @@ def run_one(row, baseline, compile_jobs, timeout):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w", encoding="utf-8") as out:
         out.write("\n".join(lines))
-    outcome = run_tests(tree, [row["test"]], compile_jobs, timeout)[row["test"]]
-    return {"FAIL": "KILLED", "PASS": "SURVIVED", "TIMEOUT": "TIMEOUT", None: "BUILD-ERROR"}[outcome]
+    outcome = run_tests(tree, [row["test"]], 1, groups, timeout)[row["test"]]
+    return {"FAIL": "KILLED", "PASS": "SURVIVED", "TIMEOUT": "TIMEOUT", "NORUN": "BUILD-ERROR",
+            None: "BUILD-ERROR"}[outcome]
 
 
 def run(args):
+    started = time.time()
     rows = read_table(os.path.join(ROOT, args.table))
     if not rows:
         print("no mutants drawn yet")
@@ -484,18 +528,36 @@ def run(args):
     listed = subprocess.run(["make", "-s", "--no-print-directory", "list-tests"], cwd=ROOT,
                             capture_output=True, text=True, check=True).stdout.split()
     tests = sorted({row["test"] for row in rows if row["test"] in listed})
-    print(f"mutants: baseline of {len(tests)} tests")
-    baseline_tree = os.path.join(ROOT, WORK, "baseline")
-    copy_tree(baseline_tree)
-    baseline = run_tests(baseline_tree, tests, args.jobs, args.timeout) if tests else {}
-    for test in tests:
-        if baseline[test] != "PASS":
-            print(f"mutants: {test} does not pass on the unchanged tree ({baseline[test]})")
+    baseline = {}
+    if args.beside:
+        print(f"mutants: baseline of {len(tests)} tests from the run beside in {args.beside}")
+        over = not tests
+    else:
+        print(f"mutants: baseline of {len(tests)} tests")
+        baseline_tree = os.path.join(ROOT, WORK, "baseline")
+        copy_tree(baseline_tree)
+        if tests:
+            baseline = run_tests(baseline_tree, tests, args.jobs, args.output_groups, args.timeout)
+        for test in tests:
+            if baseline[test] != "PASS":
+                print(f"mutants: {test} does not pass on the unchanged tree ({baseline[test]})")
+        over = True
 
+    # Once the baseline has filled the compiler cache, a copy mostly runs
+    # Verilator, the linker and its test, one process at a time
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        compile_jobs = max(2, (os.cpu_count() or 2) // args.jobs)
-        futures = {row["id"]: pool.submit(run_one, row, baseline, compile_jobs, args.timeout)
-                   for row in rows}
+        futures = {}
+        waiting = list(rows)
+        while True:
+            for row in list(waiting):
+                if row["test"] in baseline or row["test"] not in tests:
+                    futures[row["id"]] = pool.submit(run_one, row, baseline, args.output_groups,
+                                                     args.timeout)
+                    waiting.remove(row)
+            if not waiting or over:
+                break
+            time.sleep(5)
+            over = beside_baseline(args.beside, tests, baseline, started, args.beside_limit)
         status = {identifier: future.result() for identifier, future in futures.items()}
 
     failures = 0
@@ -578,8 +640,14 @@ def main():
     run_parser.add_argument("--id", action="append")
     run_parser.add_argument("--table", default=TABLE)
     run_parser.add_argument("--waivers", default=WAIVERS)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    run_parser.add_argument("--timeout", type=int, default=1800, help="wall clock seconds a run")
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                            help="processes at a time, the cores given by default")
+    run_parser.add_argument("--timeout", type=int, default=3600, help="wall clock seconds a copy")
+    run_parser.add_argument("--output-groups", type=int, default=len(os.sched_getaffinity(0)),
+                            help="C++ split, as in the coverage run")
+    run_parser.add_argument("--beside", metavar="DIR", help="results of a coverage run beside")
+    run_parser.add_argument("--beside-limit", type=int, default=14400,
+                            help="wall clock seconds to wait for the run beside")
 
     relocate_parser = commands.add_parser("relocate", help="follow moved lines")
     relocate_parser.add_argument("--table", default=TABLE)

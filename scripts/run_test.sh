@@ -25,6 +25,10 @@ rm -f "$dir/$name.times"
 if [ $code -eq 124 ] || [ $code -eq 137 ]; then
   outcome=TIMEOUT
   echo "ERROR: wall clock limit of $limit s reached" >> "$log"
+elif [ $code -ge 125 ] && [ $code -le 127 ]; then
+  # timeout's own codes for a command it could not start
+  outcome=NORUN
+  echo "ERROR: the test command could not be started (exit code $code)" >> "$log"
 elif [ $code -eq 0 ] && grep -q 'TEST PASSED' "$log" &&
   ! grep -q -E 'ERROR|%Error|FAILED|Assertion failed' "$log"; then
   outcome=PASS
@@ -40,7 +44,7 @@ fi
 
 echo "$outcome $reported $elapsed $cpu" > "$result"
 echo "$reported: $name (${elapsed} s, ${cpu} s CPU)${xfail:+, known issue: $xfail}"
-if [ $reported = FAIL ] || [ $reported = TIMEOUT ]; then
+if [ $reported = FAIL ] || [ $reported = TIMEOUT ] || [ $reported = NORUN ]; then
   grep -m 5 -E 'ERROR|%Error|FAILED|Assertion failed|%Fatal' "$log" | sed 's/^/    /'
   echo "    log: $log"
 fi
