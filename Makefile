@@ -190,6 +190,12 @@ elab-selftest:
 
 # Tests
 
+# Every unit bench sets BENCH_<name>_OPT to the level that gave the least
+# build plus test processor time in make test COVERAGE=1 JOBS=2. Most unit
+# tests are too short to repay an optimized build, so -O0 wins there: the
+# router bench took 93 s to build at -O0 and its 13 tests 74 s. Benches
+# with long tests keep -O1 (the timing bench: 42 s plus 202 s at -O0, 58 s
+# plus 41 s at -O1).
 bench_opt = $(BENCH_$(1)_OPT)
 
 define BENCH_RULES

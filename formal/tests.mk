@@ -4,6 +4,7 @@
 BENCHES += formal_props_merge_tb
 BENCH_formal_props_merge_tb_F := formal/merge_props_tb.f
 BENCH_formal_props_merge_tb_TOP := nbk_merge_tb
+BENCH_formal_props_merge_tb_OPT := -O0
 BENCH_formal_props_merge_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 TESTS += formal_props_merge_random
@@ -21,6 +22,7 @@ TEST_formal_props_merge_markers_ARGS := +seed=33 +test=markers +timeout=100000
 BENCHES += formal_props_matcher_tb
 BENCH_formal_props_matcher_tb_F := formal/matcher_props_tb.f
 BENCH_formal_props_matcher_tb_TOP := nbk_matcher_tb
+BENCH_formal_props_matcher_tb_OPT := -O0
 BENCH_formal_props_matcher_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 TESTS += formal_props_matcher_random
@@ -38,6 +40,7 @@ TEST_formal_props_matcher_sync_ARGS := +seed=37 +test=sync +timeout=200000
 BENCHES += formal_props_router_tb
 BENCH_formal_props_router_tb_F := formal/router_props_tb.f
 BENCH_formal_props_router_tb_TOP := nbk_router_props_tb
+BENCH_formal_props_router_tb_OPT := -O0
 
 TESTS += formal_props_router_random
 TEST_formal_props_router_random_BENCH := formal_props_router_tb

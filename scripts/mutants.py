@@ -70,7 +70,7 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 WORK = "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
-TREE = ["Makefile", "rtl", "dv", "scripts", "include", "tests"]
+TREE = ["Makefile", "rtl", "dv", "formal", "scripts", "include"]
 MAX_WAIVERS = 2
 
 # Line classes

@@ -3,6 +3,7 @@
 BENCHES += buffer_design_tb
 BENCH_buffer_design_tb_F := dv/buffer_design/nbk_buffer_design_tb.f
 BENCH_buffer_design_tb_TOP := nbk_buffer_design_tb
+BENCH_buffer_design_tb_OPT := -O0
 
 TESTS += buffer_design_smoke
 TEST_buffer_design_smoke_BENCH := buffer_design_tb

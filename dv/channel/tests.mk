@@ -3,6 +3,7 @@
 BENCHES += channel_tb
 BENCH_channel_tb_F := dv/channel/nbk_channel_tb.f
 BENCH_channel_tb_TOP := nbk_channel_tb
+BENCH_channel_tb_OPT := -O1
 BENCH_channel_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-ZERODLY
 
 TESTS += channel_random_1

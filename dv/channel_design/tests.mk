@@ -3,6 +3,7 @@
 BENCHES += channel_design
 BENCH_channel_design_F := dv/channel_design/channel_design_tb.f
 BENCH_channel_design_TOP := nbk_channel_design_tb
+BENCH_channel_design_OPT := -O0
 
 TESTS += channel_design_smoke
 TEST_channel_design_smoke_BENCH := channel_design

@@ -3,6 +3,7 @@
 BENCHES += crc8_tb
 BENCH_crc8_tb_F := dv/common/nbk_crc8_tb.f
 BENCH_crc8_tb_TOP := nbk_crc8_tb
+BENCH_crc8_tb_OPT := -O0
 
 TESTS += crc8_random
 TEST_crc8_random_BENCH := crc8_tb
@@ -14,6 +15,7 @@ TEST_regs_header_CMD := $(PYTHON) scripts/check_regs_header.py rtl/include/nbk_d
 BENCHES += fifo_tb
 BENCH_fifo_tb_F := dv/common/nbk_fifo_tb.f
 BENCH_fifo_tb_TOP := nbk_fifo_tb
+BENCH_fifo_tb_OPT := -O0
 
 TESTS += fifo_random
 TEST_fifo_random_BENCH := fifo_tb
@@ -22,6 +24,7 @@ TEST_fifo_random_ARGS := +seed=3 +timeout=100000
 BENCHES += sync_tb
 BENCH_sync_tb_F := dv/common/nbk_sync_tb.f
 BENCH_sync_tb_TOP := nbk_sync_tb
+BENCH_sync_tb_OPT := -O0
 
 TESTS += sync_random
 TEST_sync_random_BENCH := sync_tb
@@ -34,10 +37,12 @@ SRAM_MACRO_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 BENCHES += sram_tb
 BENCH_sram_tb_F := dv/common/nbk_sram_tb.f
 BENCH_sram_tb_TOP := nbk_sram_tb
+BENCH_sram_tb_OPT := -O0
 
 BENCHES += sram_macro_tb
 BENCH_sram_macro_tb_F := dv/common/nbk_sram_tb.f
 BENCH_sram_macro_tb_TOP := nbk_sram_tb
+BENCH_sram_macro_tb_OPT := -O0
 BENCH_sram_macro_tb_FLAGS := -DSYNTHESIS -DFUNCTIONAL \
   $(SRAM_MACRO_DIR)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
   $(SRAM_MACRO_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v

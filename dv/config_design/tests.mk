@@ -1,6 +1,7 @@
 BENCHES += config_design
 BENCH_config_design_F := dv/config_design/config_design.f
 BENCH_config_design_TOP := nbk_config_design_tb
+BENCH_config_design_OPT := -O0
 
 TESTS += config_design_smoke
 TEST_config_design_smoke_BENCH := config_design

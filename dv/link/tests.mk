@@ -3,6 +3,7 @@
 BENCHES += link_tb
 BENCH_link_tb_F := dv/link/link.f
 BENCH_link_tb_TOP := nbk_link_tb
+BENCH_link_tb_OPT := -O0
 # the line model waits a run-time fraction of a cycle
 BENCH_link_tb_FLAGS := -Wno-WIDTH -Wno-ZERODLY
 

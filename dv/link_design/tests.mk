@@ -3,6 +3,7 @@
 BENCHES += link_design
 BENCH_link_design_F := dv/link_design/link_design.f
 BENCH_link_design_TOP := nbk_link_design_tb
+BENCH_link_design_OPT := -O0
 
 TESTS += link_design_smoke
 TEST_link_design_smoke_BENCH := link_design

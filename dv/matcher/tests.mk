@@ -3,6 +3,7 @@
 BENCHES += matcher_tb
 BENCH_matcher_tb_F := dv/matcher/nbk_matcher_tb.f
 BENCH_matcher_tb_TOP := nbk_matcher_tb
+BENCH_matcher_tb_OPT := -O0
 BENCH_matcher_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 TESTS += matcher_wrap

@@ -3,6 +3,7 @@
 BENCHES += matcher_design_tb
 BENCH_matcher_design_tb_F := dv/matcher_design/nbk_matcher_design_tb.f
 BENCH_matcher_design_tb_TOP := nbk_matcher_design_tb
+BENCH_matcher_design_tb_OPT := -O0
 BENCH_matcher_design_tb_FLAGS := -Wno-WIDTHEXPAND
 
 TESTS += matcher_design_smoke

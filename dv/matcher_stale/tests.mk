@@ -3,6 +3,7 @@
 BENCHES += matcher_stale_tb
 BENCH_matcher_stale_tb_F := dv/matcher_stale/nbk_matcher_stale_tb.f
 BENCH_matcher_stale_tb_TOP := nbk_matcher_stale_tb
+BENCH_matcher_stale_tb_OPT := -O0
 
 TESTS += matcher_stale
 TEST_matcher_stale_BENCH := matcher_stale_tb

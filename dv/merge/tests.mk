@@ -3,6 +3,7 @@
 BENCHES += merge_tb
 BENCH_merge_tb_F := dv/merge/nbk_merge_tb.f
 BENCH_merge_tb_TOP := nbk_merge_tb
+BENCH_merge_tb_OPT := -O0
 BENCH_merge_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 TESTS += merge_random

@@ -3,6 +3,7 @@
 BENCHES += merge_design
 BENCH_merge_design_F := dv/merge_design/merge_design_tb.f
 BENCH_merge_design_TOP := nbk_merge_design_tb
+BENCH_merge_design_OPT := -O0
 
 TESTS += merge_design_smoke
 TEST_merge_design_smoke_BENCH := merge_design

@@ -5,6 +5,7 @@
 BENCHES += review_timing_tb
 BENCH_review_timing_tb_F := dv/review/nbk_review_timing_tb.f
 BENCH_review_timing_tb_TOP := nbk_review_timing_tb
+BENCH_review_timing_tb_OPT := -O0
 
 TESTS += review_probe_repick
 TEST_review_probe_repick_BENCH := review_timing_tb
@@ -13,6 +14,7 @@ TEST_review_probe_repick_ARGS := +seed=41 +timeout=100000
 BENCHES += review_matcher_tb
 BENCH_review_matcher_tb_F := dv/review/nbk_review_matcher_tb.f
 BENCH_review_matcher_tb_TOP := nbk_review_matcher_tb
+BENCH_review_matcher_tb_OPT := -O0
 
 TESTS += review_combined_untagged
 TEST_review_combined_untagged_BENCH := review_matcher_tb
@@ -21,6 +23,7 @@ TEST_review_combined_untagged_ARGS := +seed=43 +timeout=20000
 BENCHES += review_drop_tb
 BENCH_review_drop_tb_F := dv/review/nbk_review_drop_tb.f
 BENCH_review_drop_tb_TOP := nbk_review_drop_tb
+BENCH_review_drop_tb_OPT := -O0
 
 TESTS += review_drop_run_room
 TEST_review_drop_run_room_BENCH := review_drop_tb
@@ -34,6 +37,7 @@ TEST_review_buffer_reserve_ARGS := +seed=46 +timeout=40000 +buffer_only +check_r
 BENCHES += review_route_tb
 BENCH_review_route_tb_F := dv/review/nbk_review_route_tb.f
 BENCH_review_route_tb_TOP := nbk_review_route_tb
+BENCH_review_route_tb_OPT := -O0
 BENCH_review_route_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 TESTS += review_cmd_queue_flow

@@ -3,6 +3,7 @@
 BENCHES += router_tb
 BENCH_router_tb_F := dv/router/router.f
 BENCH_router_tb_TOP := nbk_router_tb
+BENCH_router_tb_OPT := -O0
 
 TESTS += router_random
 TEST_router_random_BENCH := router_tb

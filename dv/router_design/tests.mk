@@ -3,6 +3,7 @@
 BENCHES += router_design
 BENCH_router_design_F := dv/router_design/router_design_tb.f
 BENCH_router_design_TOP := nbk_router_design_tb
+BENCH_router_design_OPT := -O0
 
 TESTS += router_design_smoke
 TEST_router_design_smoke_BENCH := router_design
@@ -11,6 +12,7 @@ TEST_router_design_smoke_ARGS := +seed=1 +timeout=400000
 BENCHES += router_link
 BENCH_router_link_F := dv/router_design/router_link_tb.f
 BENCH_router_link_TOP := nbk_router_link_tb
+BENCH_router_link_OPT := -O0
 
 TESTS += router_design_failover_link
 TEST_router_design_failover_link_BENCH := router_link
@@ -19,6 +21,7 @@ TEST_router_design_failover_link_ARGS := +seed=2 +timeout=200000
 BENCHES += builder_design
 BENCH_builder_design_F := dv/router_design/builder_design_tb.f
 BENCH_builder_design_TOP := nbk_builder_design_tb
+BENCH_builder_design_OPT := -O0
 
 TESTS += builder_design_smoke
 TEST_builder_design_smoke_BENCH := builder_design

@@ -1,6 +1,7 @@
 BENCHES += timing_design
 BENCH_timing_design_F := dv/timing_design/timing_design.f
 BENCH_timing_design_TOP := nbk_timing_design_tb
+BENCH_timing_design_OPT := -O1
 
 TESTS += timing_design_smoke
 TEST_timing_design_smoke_BENCH := timing_design
