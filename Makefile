@@ -192,10 +192,10 @@ elab-selftest:
 
 # Every unit bench sets BENCH_<name>_OPT to the level that gave the least
 # build plus test processor time in make test COVERAGE=1 JOBS=2. Most unit
-# tests are too short to repay an optimized build, so -O0 wins there: the
-# router bench took 93 s to build at -O0 and its 13 tests 74 s. Benches
-# with long tests keep -O1 (the timing bench: 42 s plus 202 s at -O0, 58 s
-# plus 41 s at -O1).
+# tests are too short to repay an optimized build. The router bench took
+# 93 s to build at -O0 and 327 s at -O1, while its 13 tests took 74 s and
+# 18 s. Only the channel and timing benches run long enough for -O1 (the
+# timing bench took 42 s plus 202 s at -O0, and 58 s plus 41 s at -O1).
 bench_opt = $(BENCH_$(1)_OPT)
 
 define BENCH_RULES
