@@ -6,7 +6,8 @@ the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
-form. "Not yet" means the covering test does not exist yet, and the
+form. Rows 28 to 30 are overflow rules that the specification left open
+until the reference model was extended to them. "Not yet" means the covering test does not exist yet, and the
 README lists it.
 
 .. list-table::
@@ -266,3 +267,36 @@ README lists it.
        is the first character in normal mode after a test mode of 127
        characters or more.
      - ``link_prbs``, ``link_loopback``.
+   * - 28
+     - A channel drop run that reached a full hit buffer was said to join the
+       pending buffer run, but neither what it adds to ``BUF_DROPS`` and the
+       ``BUFFER_DROP`` events nor what happens with no run pending was
+       given. Counting its hits there as well as in ``CH_DROPS`` would count
+       them twice.
+     - medium
+     - The specification now takes a channel run like a hit at the buffer.
+       Dropped, it opens or joins the pending run with its first stamp,
+       last stamp and count, and adds one to ``BUF_DROPS`` and one
+       ``BUFFER_DROP`` event.
+     - ``tile_overflow_combined`` (exact, with a trigger window over the
+       run's tail), ``tile_overflow_stream`` (with the output held).
+   * - 29
+     - A channel run of more than 1023 hits had its largest values given,
+       but not when ``RUN_SATURATED`` is raised nor how often, so a run of
+       1,100 hits could raise one event or 77.
+     - low
+     - A run saturates when a joining hit would take its count past 1023 or
+       its span past ``2^17 - 1``. It raises one ``RUN_SATURATED`` event
+       with the channel as source, and every hit is still counted in
+       ``CH_DROPS``. The design raises one event for every hit past 1023
+       (73 for a run of 1,096 hits), so the covering test is listed as a
+       known failure.
+     - ``tile_overflow_saturate`` (1,096 hits on one channel).
+   * - 30
+     - The same question for a buffer run, whose source field is 63.
+     - low
+     - A buffer run saturates as a channel run does and raises one
+       ``RUN_SATURATED`` event with source 63, while ``BUF_DROPS`` keeps
+       counting every hit.
+     - ``tile_overflow_stream`` (a run at ``RUN_ROOM`` 2047 pending through
+       the drain).

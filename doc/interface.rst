@@ -205,6 +205,15 @@ only free entry and blocks every following hit. After the run is written,
 new hits are written normally. A run's count saturates at 1023 and its
 span (last stamp minus first stamp) at ``2^17 - 1``.
 
+A run saturates when a hit that joins it would take its count past 1023 or
+its span past ``2^17 - 1``, so a run of exactly 1023 hits has not saturated.
+The field then stays at its largest value, and the run goes on taking hits,
+which are still counted in ``CH_DROPS``. The run raises one
+``RUN_SATURATED`` event with the channel as source, however many hits join
+it afterwards. For example, a run of 1,100 hits leaves with count 1023, and
+the channel counts 1,100 in ``CH_DROPS``, 1,100 ``CHANNEL_DROP`` events and
+one ``RUN_SATURATED`` event.
+
 A drop run is ordered by its first stamp.
 
 Link layer
@@ -756,7 +765,15 @@ that a run never spans a marker. While a run is pending, every arriving hit join
 
 A hit is taken or dropped whole, decided at its first sample, and
 ``BUF_DROPS`` and run counts count hits. A channel drop run that arrives at
-a full buffer joins the pending run with its count and last stamp. A marker
+a full buffer joins the pending run with its count and last stamp. A
+channel run is taken or dropped like a hit, and one that is dropped with no
+run pending opens the buffer run with its own first stamp, last stamp and
+count. It adds one to ``BUF_DROPS`` and one ``BUFFER_DROP`` event, like a
+hit, because its hits are already counted in ``CH_DROPS``, so a run of four
+hits that joins a pending run raises the run's count by 4 and ``BUF_DROPS``
+by 1. A buffer run saturates as a channel run does, also when a channel run that
+joins it takes its count past 1023, and raises one ``RUN_SATURATED`` event
+with source 63. A marker
 that arrives with a run pending and one entry free takes the entry, and the
 run is discarded with a ``RUN_SATURATED`` error. A marker that finds no entry
 free is dropped and counted in ``BUF_DROPS``. The four reserved entries

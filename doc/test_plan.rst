@@ -83,9 +83,9 @@ whether a point was reached and by which tests.
        error report, command, flush marker, each made by a chip (a command
        forwarded by one)
      - ``tile_modes_combined`` (hits, tagged hits, summaries, markers),
-       ``tile_modes_drops`` (channel runs), ``tile_failover`` (flush
-       marker), every tile test (replies, commands, error reports); buffer
-       runs only in ``make throughput-target`` (excluded below)
+       ``tile_modes_drops`` (channel runs), ``tile_overflow_stream`` and
+       ``tile_overflow_combined`` (buffer runs), ``tile_failover`` (flush
+       marker), every tile test (replies, commands, error reports)
    * - each error class
      - ``cg_error_class.class_code``: the 16 classes of the error reports a
        chip makes
@@ -94,8 +94,16 @@ whether a point was reached and by which tests.
        (BUFFER_DROP), ``tile_ports_counters`` (PACKET_CRC, FIELD_CRC,
        PACKET_ABORT), ``tile_hop_loop`` (HOP_KILL), ``tile_failover``
        (CODE, LOCK_LOST), ``tile_resets_link`` (FAILOVER),
-       ``tile_buffer_stale`` (STALE_EPOCH), ``tile_ports_prbs`` (PRBS),
+       ``tile_buffer_stale`` (STALE_EPOCH), ``tile_overflow_saturate`` and
+       ``tile_overflow_stream`` (RUN_SATURATED), ``tile_ports_prbs`` (PRBS),
        ``tile_modes_counters`` (TRIGGER)
+   * - hit buffer overflow with its runs sent, a channel run folded into a
+       buffer run, and runs that saturate
+     - ``cg_packet_type.packet.buffer_drop_run``,
+       ``cg_error_class.class_code.buffer_drop``,
+       ``cg_error_class.class_code.run_saturated``
+     - ``tile_overflow_stream``, ``tile_overflow_combined``,
+       ``tile_overflow_saturate``
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,
@@ -157,6 +165,26 @@ its commit, and an edge after the commit has no tile time the model can
 predict, so ``tile_time_wrap`` raises ``HORIZON`` to 1000 for its first
 phase and puts the edges in the 40 cycles before the commit.
 
+The overflow tests run on the 2 x 2 tile with 8 channels a chip and fill
+the root chip's hit buffer. In ``tile_overflow_combined`` nothing is
+decidable for ``LATENCY + PRE + G`` = 12,544 ticks, so the model predicts
+every record and the run exactly, including a channel run that reaches the
+full buffer and a trigger whose window covers only the run's tail. In
+streaming readout every record is decidable at once, so
+``tile_overflow_stream`` holds the root's output with XOFF from the
+controller. How many decided records then wait between the banks and the
+line is not specified, so the model cannot place the first drop. The test
+instead checks that every record the model predicts is either sent in order
+or covered by a buffer run that starts at it and covers exactly its count,
+with a channel run counting its own count (all records up to the next one sent, for a saturated run). ``BUF_DROPS``
+and the ``BUFFER_DROP`` events must equal the records covered, a channel
+run counting one, and there must be one ``RUN_SATURATED`` event for each
+saturated run. The test makes three runs: one at the end of the fill
+with a channel run folded in, one at ``RUN_ROOM`` 16 during the drain, and
+one at ``RUN_ROOM`` 2047 that stays pending until the buffer is empty and
+saturates past 1023 hits.
+``tile_overflow_saturate`` saturates a channel run with ``HORIZON`` 16384.
+
 Flow control
 ~~~~~~~~~~~~
 
@@ -199,21 +227,8 @@ summary flags an excluded point that a test does reach.
 
    * - cover point
      - reason
-   * - ``cg_packet_type.packet.buffer_drop_run``
-     - The hit buffer overflows only in ``tile_buffer_full``, which runs in
-       triggered readout, where drop runs are counted in summaries and not
-       sent (interface specification, Readout modes). The throughput target
-       (``make throughput-target``, outside ``make coverage``) sends buffer
-       runs from the root and deepest chips and checks them against the
-       model.
    * - ``cg_error_class.class_code.fifo_overflow``
      - Flow control prevents a queue overflow in normal operation (interface
        specification, Router, Queues), and no tile test forces one. Only a
        chip's own reports count, and the router tests that count
        ``FIFO_OVERFLOW`` build no chip.
-   * - ``cg_error_class.class_code.run_saturated``
-     - A drop run saturates only at 1023 hits or a span of 2^17 - 1 ticks,
-       or when a marker meets a pending buffer run with one entry free
-       (interface specification, Channel FIFO and drop runs, and Hit
-       buffer). Only the throughput target (``make throughput-target``,
-       outside ``make coverage``) gets there.

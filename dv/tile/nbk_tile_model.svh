@@ -912,6 +912,7 @@ class nbk_tile_model;
     longint leave_lo [$];
     longint leave_hi [$];
     bit run_open = 0;
+    bit run_saturated = 0;
     hit_t run;
     longint run_lo;
     longint run_hi;
@@ -924,8 +925,7 @@ class nbk_tile_model;
       if (run_open) begin
         // The run is written once two entries are free
         if (e.written_max < run_lo) begin
-          run.count++;
-          run.last_when = e.when;
+          join_run(k, c, run, run_saturated, 1, e.when);
           ch_drops[k][c]++;
           count_error(k, NBK_ERR_CHANNEL_DROP, c);
           continue;
@@ -953,6 +953,7 @@ class nbk_tile_model;
         run.count = 1;
         run.last_when = e.when;
         run_open = 1;
+        run_saturated = 0;
         ch_drops[k][c]++;
         count_error(k, NBK_ERR_CHANNEL_DROP, c);
         // Two free: the second oldest entry present has left
@@ -991,10 +992,24 @@ class nbk_tile_model;
     leave_hi.push_back(hi);
   endfunction
 
+  // A hit, or a run of `count` hits, joins a drop run. Count and span stop at
+  // their largest values, and the first hit that does not fit raises the
+  // run's one RUN_SATURATED event.
+  function void join_run(int k, int source, ref hit_t run, ref bit saturated, input int count,
+                         input longint last_when);
+    int count_max = 2 ** NBK_RUN_COUNT_W - 1;
+    longint span_max = 2 ** NBK_RUN_SPAN_W - 1;
+    bit over = run.count + count > count_max || last_when - run.when > span_max;
+    run.count = (run.count + count > count_max) ? count_max : run.count + count;
+    run.last_when = (last_when - run.when > span_max) ? run.when + span_max : last_when;
+    if (over && !saturated) begin
+      saturated = 1;
+      count_error(k, NBK_ERR_RUN_SATURATED, source);
+    end
+  endfunction
+
   function void close_run(int k, int c, hit_t run, longint run_lo, longint run_hi, int horizon,
                           ref longint leave_lo [$], ref longint leave_hi [$], ref hit_t hits [$]);
-    if (run.count > 1023 || run.last_when - run.when > 2 ** NBK_RUN_SPAN_W - 1)
-      fail($sformatf("model: chip %0d channel %0d drop run saturates, not modelled", k, c));
     run.written = run_lo;
     run.written_max = run_hi;
     add_entry(run, horizon, leave_lo, leave_hi);
@@ -1115,6 +1130,7 @@ class nbk_tile_model;
   // output stage holds three records and the matcher two more ahead of their
   // decision, and we take both to refill as soon as a record is in the banks.
   static const int HELD_OUTSIDE = NBK_BUFFER_OUTPUT_STAGE + 2;
+  static const int BUFFER_RUN_SOURCE = 63;
 
   function void buffer_add(int k, int readout, hit_t h, longint lo, longint hi,
                            ref trig_state_t ts [$], ref buffered_t held [$]);
@@ -1157,6 +1173,7 @@ class nbk_tile_model;
     hit_t order [$];
     hit_t run;
     bit run_open = 0;
+    bit run_saturated = 0;
     longint run_lo = 0;
     longint run_hi = 0;
 
@@ -1179,20 +1196,13 @@ class nbk_tile_model;
       hi = ((h.written_max > lo) ? h.written_max : lo) + fifo_slack + 16;
 
       if (run_open) begin
+        // A channel run joins with its count and last stamp, and counts as
+        // one dropped record, because its hits are in CH_DROPS already
         if (hi < run_lo) begin
-          if (h.run) begin
-            fail($sformatf("model: chip %0d channel drop run at cycle %0d joins a buffer run, not modelled",
-                           k, h.when));
-            continue;
-          end
-          run.count++;
-          run.last_when = h.when;
+          join_run(k, BUFFER_RUN_SOURCE, run, run_saturated, h.run ? h.count : 1,
+                   h.run ? h.last_when : h.when);
           buf_drops[k]++;
           count_error(k, NBK_ERR_BUFFER_DROP, 0);
-          if (run.count > 2 ** NBK_RUN_COUNT_W - 1 ||
-              run.last_when - run.when > 2 ** NBK_RUN_SPAN_W - 1)
-            fail($sformatf("model: chip %0d buffer run from cycle %0d saturates, not modelled", k,
-                           run.when));
           continue;
         end
         if (lo <= run_hi + 2) begin
@@ -1210,7 +1220,7 @@ class nbk_tile_model;
       end
       if (!buffer_checked || occupied_max < limit) begin
         buffer_add(k, readout, h, lo, hi, ts, held);
-      end else if (occupied_min >= limit && !h.run && run_room > NBK_BUFFER_RESERVED) begin
+      end else if (occupied_min >= limit && run_room > NBK_BUFFER_RESERVED) begin
         // The run is written once RUN_ROOM entries are free; entries leave
         // the banks in order, so that is when the last one too many has left
         automatic int present = 0;
@@ -1223,8 +1233,11 @@ class nbk_tile_model;
         run.run = 1;
         run.buffer_run = 1;
         run.samples = 0;
-        run.count = 1;
-        run.last_when = h.when;
+        if (!h.run) begin
+          run.count = 1;
+          run.last_when = h.when;
+        end
+        run_saturated = 0;
         run_lo = held[last].leave_lo + 1;
         run_hi = held[last].leave_hi + 4;
         if (run_lo < lo) run_lo = lo;
