@@ -11,6 +11,7 @@
 +incdir+dv/tile_resets
 +incdir+dv/tile_queue
 +incdir+dv/tile_cut
++incdir+dv/tile_overflow
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
