@@ -217,3 +217,104 @@ summary flags an excluded point that a test does reach.
        (interface specification, Channel FIFO and drop runs, and Hit
        buffer). Only the throughput target (``make throughput-target``,
        outside ``make coverage``) gets there.
+
+Tile benches
+------------
+
+Most tile tests run on the 2 x 2 tile with 8 channels a chip
+(``tile_2x2_8``), because their subject does not depend on the channel
+count and such a chip simulates several times faster than one with 64
+channels. The tests of the channel side at full width (the merge,
+cross-trigger fan-out, a full hit buffer fed by every channel, and the
+channel counters through ``CH_SELECT``) run on a single 64-channel chip
+under the controller (``tile_1x1``). That chip is the root, so it forwards
+nothing, and every check of these tests is made on it. The 2 x 2 tile of
+64-channel chips (``tile_2x2``) runs ``tile_route_change`` and
+``tile_failover``, for the reasons in the table, and ``make burst-target``.
+``tile_align_4x4`` runs on the 4 x 4 tile at 8 channels a chip.
+
+A test moved to 8 channels keeps its checks. Where it placed hits on fixed
+channels above 7, the channels are now taken from the top of the chip or
+modulo the channel count, so the stimulus at 64 channels is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - test
+     - bench
+     - what it covers there
+   * - ``tile_bootstrap_regs``
+     - ``tile_1x1``
+     - The register map, every register class with its read-back and the
+       front-end pins of all 64 channels, the root's packet counters,
+       probe and sync, on the one chip. The register map of a chip below
+       the root is not read in this test. Every test on ``tile_2x2_8``
+       bootstraps four chips on the default ID and reads back each chip's
+       ``ROUTE``.
+   * - ``tile_modes_stream``, ``tile_modes_triggered``,
+       ``tile_modes_combined``
+     - ``tile_1x1``
+     - Each readout mode with self, cross (fan-out to channels in both
+       halves of the merge), periodic and injected hits, the trigger
+       counters and the channel counters of channels 0, 4, 31, 40 and 60.
+       Triggers and syncs are not forwarded to another chip here.
+       ``tile_triggered``, ``tile_sync_pending`` and ``tile_trig_route``
+       cover forwarding on ``tile_2x2_8``.
+   * - ``tile_modes_cross_only``, ``tile_modes_drops``
+     - ``tile_1x1``
+     - The cross trigger alone in every readout mode, and four-sample
+       hits, drop runs, horizon overruns and conversion deadlines with the
+       counters of channels 10, 20, 30, 40, 41, 50 and 51, on one
+       64-channel chip.
+   * - ``tile_buffer_full``, ``tile_buffer_stale``
+     - ``tile_1x1``
+     - Unchanged in what they check: only chip 0 was ever hit, and it is
+       now the only chip.
+   * - ``tile_time_wrap``, ``tile_time_marker``
+     - ``tile_1x1``
+     - The wrap inside trigger windows, the time markers next to hits of
+       equal stamp on several channels and the landing of a sync on a
+       multiple of 2^24, on the root only. Alignment of the deeper chips'
+       time is covered by ``tile_align`` and ``tile_align_4x4``.
+   * - ``tile_modes_counters``
+     - ``tile_2x2_8``
+     - Every port counter of every connected port of the tree, the packet
+       counts along it, and the channel counters of all 8 channels of each
+       chip after traffic. Channel counters above channel 7 are read by the
+       tests on ``tile_1x1``.
+   * - ``tile_stream``
+     - ``tile_2x2_8``
+     - Streaming from four chips with one to four samples a hit, and equal
+       stamps on every channel of each chip (every seventh channel at 64
+       channels).
+   * - ``tile_triggered``, ``tile_probe_step``,
+       ``tile_modes_exact_latency``, ``tile_modes_periodic``
+     - ``tile_2x2_8``
+     - As before, with the hits at the window edges, on the forced channel
+       or at the probe step placed on the top channels of the chip or
+       modulo the channel count.
+   * - ``tile_sync_pending``
+     - ``tile_2x2_8``
+     - As before, but its six random hits a chip now take six different
+       channels. With a shared channel a hit could be moved past the first
+       sync's commit, where the model knows no tile time.
+   * - ``tile_route_change``
+     - ``tile_2x2``
+     - Unchanged. With 8 channels a chip its phase without hold found the
+       old line idle at both moves, so ``c_route_change_old_line_busy`` and
+       ``c_route_change_in_flight`` were not reached.
+   * - ``tile_failover``
+     - ``tile_2x2``
+     - Unchanged. On ``tile_2x2_8`` the copy of the releasing ``ROUTE``
+       write through the new parent was executed a second time after
+       ``CMD_ENABLE`` had moved. Its reply was taken for the read-back that
+       follows the write, and the read-back's own reply then came as an
+       unexpected reply, which fails the test.
+   * - ``tile_align``, ``tile_backpressure``, ``tile_bitflips``,
+       ``tile_chip_reset``, ``tile_link_reset``, ``tile_modes_port_test``,
+       the ``tile_ports_*`` and ``tile_resets_*`` tests, ``tile_trig_route``,
+       ``tile_repick_relock``, ``tile_hop_loop``,
+       ``tile_route_hold_commands``, ``tile_route_stale_probe``
+     - ``tile_2x2_8``
+     - As before, with random hits spread over 8 channels a chip.

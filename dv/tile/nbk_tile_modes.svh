@@ -292,7 +292,7 @@ endtask
 // Periodic forced triggers with a PERIOD that is not a power of two
 // -------------------------------------------------------------------
 
-localparam logic [63:0] PERIODIC_CHANNEL = 64'h8000_0000_0000_0000;
+localparam logic [63:0] PERIODIC_CHANNEL = 64'h1 << (NCH - 1);
 
 // Edges at which any chip may load the last sync sent
 task automatic last_load_range(output longint lo, output longint hi);
@@ -542,6 +542,7 @@ endfunction
 
 task automatic test_modes_counters();
   /*verilator no_inline_task*/
+  int counted_channels [$];
   logic [31:0] value;
   longint sent;
   longint replied;
@@ -611,7 +612,11 @@ task automatic test_modes_counters();
     while (now_edge() < base + 3000) @(posedge clk);
   end
   check_window("counters", 2048);
-  check_channel_counters('{0, 1, 2, 3, 30, 31, 62, 63}, "counters");
+
+  // Channels 0 to 3 and the top two of each half, or every channel of a small chip
+  for (int c = 0; c < NCH; c++)
+    if (NCH <= 8 || c < 4 || c % 32 >= 30) counted_channels.push_back(c);
+  check_channel_counters(counted_channels, "counters");
   expect_trigger_counters("counters");
   begin
     automatic expected_reg_t list [$];
@@ -662,8 +667,8 @@ task automatic test_modes_exact_latency();
   base = now_edge() + 500;
   for (int k = 0; k < CHIPS; k++)
     for (int i = 0; i < 4; i++) begin
-      disc_pulse(k, 8 + i, base + 400 + 30 * i, random_offset());
-      disc_pulse(k, 16 + i, base + 1400 + 30 * i, random_offset());
+      disc_pulse(k, (8 + i) % NCH, base + 400 + 30 * i, random_offset());
+      disc_pulse(k, (16 + i) % NCH, base + 1400 + 30 * i, random_offset());
     end
   trigger_with_root_age(7'd1, base + 400 + latency, latency, moment);
   check(moment >= base + 300 && moment <= base + 500,

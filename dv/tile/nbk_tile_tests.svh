@@ -336,7 +336,7 @@ task automatic test_stream();
   first = now_edge() + 200;
   random_hits(20, first, 20000);
   for (int k = 0; k < CHIPS; k++)
-    for (int c = 0; c < NCH; c += 7) disc_pulse(k, c, first + 22000, random_offset());
+    for (int c = 0; c < NCH; c += (NCH > 8) ? 7 : 1) disc_pulse(k, c, first + 22000, random_offset());
   wait_cycles(22500);
   drain();
   checked = compare_all("stream");
@@ -390,14 +390,14 @@ task automatic trigger_phase(int readout, logic [6:0] first_id, string what);
   // Hits: random, plus both window edges and one cycle outside
   random_hits(24, base - 400, 8 * 800);
   for (int k = 0; k < CHIPS; k++) begin
-    automatic int c = 60 + k % 4;
+    automatic int c = NCH - 4 + k % 4;
     disc_pulse(k, c, moments[0] - pre, random_offset());
     disc_pulse(k, c, moments[0] + post, random_offset());
     disc_pulse(k, c, moments[1] - pre - 1, random_offset());
     disc_pulse(k, c, moments[1] + post + 1, random_offset());
   end
   // Moments 2 and 3 are 100 cycles apart, so hits between them match both
-  for (int k = 0; k < CHIPS; k++) disc_pulse(k, 59, moments[3] + 50, random_offset());
+  for (int k = 0; k < CHIPS; k++) disc_pulse(k, NCH - 5, moments[3] + 50, random_offset());
 
   fork
     for (int i = 0; i < 8; i++) begin
@@ -787,10 +787,16 @@ task automatic test_sync_pending();
 
   // Hits and two triggers in the first epoch; they are still in the buffers at the syncs
   base = now_edge() + 1000;
-  random_hits(6, base - 300, 1200);
+
+  // Each random hit has a channel of its own. random_hits moves a hit that
+  // shares a channel 200 cycles on, and at 8 channels a chip that could put
+  // it after the first sync's commit, where its tile time is not known.
   for (int k = 0; k < CHIPS; k++) begin
-    disc_pulse(k, 61, base - model.regs[k][NBK_REG_PRE], random_offset());
-    disc_pulse(k, 62, base + 400 + model.regs[k][NBK_REG_POST], random_offset());
+    for (int i = 0; i < 6; i++)
+      disc_pulse(k, i * NCH / 8 + $urandom_range(0, NCH / 8 - 1),
+                 base - 300 + longint'($urandom_range(0, 1200)), random_offset());
+    disc_pulse(k, NCH - 2, base - model.regs[k][NBK_REG_PRE], random_offset());
+    disc_pulse(k, NCH - 1, base + 400 + model.regs[k][NBK_REG_POST], random_offset());
   end
   trigger_at(7'd1, base, 20);
   trigger_at(7'd2, base + 400, 20);
@@ -852,7 +858,7 @@ task automatic test_probe_step();
   sync_tile();
   check_time_registers("probe step");
   when = now_edge() + 300;
-  for (int k = 0; k < CHIPS; k++) disc_pulse(k, 9, when, 3000);
+  for (int k = 0; k < CHIPS; k++) disc_pulse(k, 9 % NCH, when, 3000);
   drain();
   void'(compare_all("probe step"));
   no_error_reports("probe step");

@@ -50,40 +50,16 @@ BENCH_tile_2x2_OPT := -O1
 BENCH_tile_2x2_MK := dv/tile/tile_build.mk
 BENCH_tile_2x2_MAIN := $(TILE_MAIN)
 
-TESTS += tile_bootstrap_regs
-TEST_tile_bootstrap_regs_BENCH := tile_2x2
-TEST_tile_bootstrap_regs_ARGS := +seed=1 +test=tile_bootstrap_regs +timeout=3000000
-
-TESTS += tile_align
-TEST_tile_align_BENCH := tile_2x2
-TEST_tile_align_ARGS := +seed=2 +test=tile_align +draws=5 +timeout=2000000
-
-TESTS += tile_stream
-TEST_tile_stream_BENCH := tile_2x2
-TEST_tile_stream_ARGS := +seed=3 +test=tile_stream +timeout=1000000
-
-TESTS += tile_triggered
-TEST_tile_triggered_BENCH := tile_2x2
-TEST_tile_triggered_ARGS := +seed=4 +test=tile_triggered +timeout=1000000
-
-TESTS += tile_backpressure
-TEST_tile_backpressure_BENCH := tile_2x2
-TEST_tile_backpressure_ARGS := +seed=5 +test=tile_backpressure +timeout=1000000
-
-TESTS += tile_bitflips
-TEST_tile_bitflips_BENCH := tile_2x2
-TEST_tile_bitflips_ARGS := +seed=6 +test=tile_bitflips +timeout=1000000
-
-TESTS += tile_chip_reset
-TEST_tile_chip_reset_BENCH := tile_2x2
-TEST_tile_chip_reset_ARGS := +seed=7 +test=tile_chip_reset +timeout=1000000
-
-TESTS += tile_link_reset
-TEST_tile_link_reset_BENCH := tile_2x2
-TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
-
-# The 2 x 2 tile with 8 channels a chip, for tests whose subject does not
-# depend on the channel count
+# Most tile tests run on the 2 x 2 tile with 8 channels a chip, because their
+# subject does not depend on the channel count and a small chip simulates
+# much faster. Tests of the channel side at full width (the merge,
+# cross-trigger fan-out, a full hit buffer, channel counters) run on a single
+# 64-channel chip. The 2 x 2 tile of 64-channel chips is kept for the burst
+# target, tile_route_change and tile_failover. At 8 channels the route
+# change's phase without hold found the old line idle at both moves. The
+# failover test's ROUTE read-back after its return to the mended line took a
+# second execution of the releasing write as its reply, and the real reply
+# then came as an unexpected one.
 BENCHES += tile_2x2_8
 BENCH_tile_2x2_8_F := dv/tile/tile.f
 BENCH_tile_2x2_8_TOP := nbk_tile_tb
@@ -91,6 +67,46 @@ BENCH_tile_2x2_8_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=2 -GNCH=8 $(TILE_REDUCED
 BENCH_tile_2x2_8_OPT := -O1
 BENCH_tile_2x2_8_MK := dv/tile/tile_build.mk
 BENCH_tile_2x2_8_MAIN := $(TILE_MAIN)
+
+BENCHES += tile_1x1
+BENCH_tile_1x1_F := dv/tile/tile.f
+BENCH_tile_1x1_TOP := nbk_tile_tb
+BENCH_tile_1x1_FLAGS := $(TILE_FLAGS) -GROWS=1 -GCOLS=1
+BENCH_tile_1x1_OPT := -O1
+BENCH_tile_1x1_MK := dv/tile/tile_build.mk
+BENCH_tile_1x1_MAIN := $(TILE_MAIN)
+
+TESTS += tile_bootstrap_regs
+TEST_tile_bootstrap_regs_BENCH := tile_1x1
+TEST_tile_bootstrap_regs_ARGS := +seed=1 +test=tile_bootstrap_regs +timeout=3000000
+
+TESTS += tile_align
+TEST_tile_align_BENCH := tile_2x2_8
+TEST_tile_align_ARGS := +seed=2 +test=tile_align +draws=5 +timeout=2000000
+
+TESTS += tile_stream
+TEST_tile_stream_BENCH := tile_2x2_8
+TEST_tile_stream_ARGS := +seed=3 +test=tile_stream +timeout=1000000
+
+TESTS += tile_triggered
+TEST_tile_triggered_BENCH := tile_2x2_8
+TEST_tile_triggered_ARGS := +seed=4 +test=tile_triggered +timeout=1000000
+
+TESTS += tile_backpressure
+TEST_tile_backpressure_BENCH := tile_2x2_8
+TEST_tile_backpressure_ARGS := +seed=5 +test=tile_backpressure +timeout=1000000
+
+TESTS += tile_bitflips
+TEST_tile_bitflips_BENCH := tile_2x2_8
+TEST_tile_bitflips_ARGS := +seed=6 +test=tile_bitflips +timeout=1000000
+
+TESTS += tile_chip_reset
+TEST_tile_chip_reset_BENCH := tile_2x2_8
+TEST_tile_chip_reset_ARGS := +seed=7 +test=tile_chip_reset +timeout=1000000
+
+TESTS += tile_link_reset
+TEST_tile_link_reset_BENCH := tile_2x2_8
+TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
 
 # Alignment target: 50 draws on a 4x4 tile and on a 2x10 tile
 BENCHES += tile_4x4
@@ -163,9 +179,9 @@ align-target:
 
 # Design review cases: pending hits across two quick syncs, delay steps around a probe
 TESTS += tile_sync_pending
-TEST_tile_sync_pending_BENCH := tile_2x2
+TEST_tile_sync_pending_BENCH := tile_2x2_8
 TEST_tile_sync_pending_ARGS := +seed=9 +test=tile_sync_pending +timeout=1000000
 
 TESTS += tile_probe_step
-TEST_tile_probe_step_BENCH := tile_2x2
+TEST_tile_probe_step_BENCH := tile_2x2_8
 TEST_tile_probe_step_ARGS := +seed=10 +test=tile_probe_step +timeout=1000000

@@ -11,27 +11,27 @@ TEST_tile_failover_ARGS := +seed=32 +test=tile_failover +timeout=3000000
 TEST_tile_failover_TIMEOUT := 1800
 
 TESTS += tile_trig_route
-TEST_tile_trig_route_BENCH := tile_2x2
+TEST_tile_trig_route_BENCH := tile_2x2_8
 TEST_tile_trig_route_ARGS := +seed=33 +test=tile_trig_route +timeout=3000000
 TEST_tile_trig_route_TIMEOUT := 1800
 
 TESTS += tile_repick_relock
-TEST_tile_repick_relock_BENCH := tile_2x2
+TEST_tile_repick_relock_BENCH := tile_2x2_8
 TEST_tile_repick_relock_ARGS := +seed=34 +test=tile_repick_relock +timeout=3000000
 TEST_tile_repick_relock_TIMEOUT := 1800
 
 TESTS += tile_hop_loop
-TEST_tile_hop_loop_BENCH := tile_2x2
+TEST_tile_hop_loop_BENCH := tile_2x2_8
 TEST_tile_hop_loop_ARGS := +seed=35 +test=tile_hop_loop +timeout=3000000
 TEST_tile_hop_loop_TIMEOUT := 1800
 
 TESTS += tile_route_hold_commands
-TEST_tile_route_hold_commands_BENCH := tile_2x2
+TEST_tile_route_hold_commands_BENCH := tile_2x2_8
 TEST_tile_route_hold_commands_ARGS := +seed=40 +test=tile_route_hold_commands +timeout=3000000
 TEST_tile_route_hold_commands_TIMEOUT := 1800
 
 TESTS += tile_route_stale_probe
-TEST_tile_route_stale_probe_BENCH := tile_2x2
+TEST_tile_route_stale_probe_BENCH := tile_2x2_8
 TEST_tile_route_stale_probe_ARGS := +seed=41 +test=tile_route_stale_probe +timeout=3000000
 TEST_tile_route_stale_probe_TIMEOUT := 1800
 
