@@ -249,15 +249,15 @@ $(foreach test,$(sort $(TESTS)),$(eval $(call TEST_RULES,$(test))))
 # starts ready goals in the order given, so the tile tests go longest first
 # (LONG_TESTS, by processor time in a coverage run) and the last to start
 # are short ones.
-LONG_TESTS := tile_failover tile_align_4x4 tile_route_change tile_modes_counters tile_ports_prbs \
-  tile_time_marker tile_triggered tile_modes_port_test tile_modes_stream tile_modes_combined \
+LONG_TESTS := tile_overflow_stream tile_overflow_combined tile_failover tile_align_4x4 \
+  tile_route_change tile_modes_counters tile_ports_prbs tile_cut_one_way tile_time_marker tile_triggered tile_modes_port_test tile_modes_stream tile_modes_combined \
   tile_buffer_full tile_modes_triggered tile_resets_chip tile_resets_link tile_ports_counters \
   tile_route_hold_commands tile_ports_loopback tile_trig_route tile_stream tile_modes_drops \
   tile_link_reset tile_bitflips tile_bootstrap_regs tile_modes_periodic tile_backpressure \
   tile_buffer_stale tile_modes_cross_only tile_sync_pending tile_time_wrap tile_align \
   tile_repick_relock tile_route_stale_probe tile_modes_exact_latency tile_hop_loop tile_chip_reset \
-  tile_probe_step
-LONG_BENCHES := tile_2x10 tile_4x4 tile_2x2 tile_2x2_8
+  tile_probe_step tile_queue_overflow tile_overflow_saturate
+LONG_BENCHES := tile_2x10 tile_4x4 tile_2x2 tile_2x2_8 tile_1x1
 tests_on = $(foreach test,$(2),$(if $(filter $(1),$(TEST_$(test)_BENCH)),$(test)))
 LONG_BENCH_TESTS := $(foreach bench,$(LONG_BENCHES),$(call tests_on,$(bench),$(SELECTED_TESTS)))
 QUEUED_TESTS := $(filter $(LONG_BENCH_TESTS),$(LONG_TESTS)) \

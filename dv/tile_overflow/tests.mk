@@ -14,4 +14,3 @@ TEST_tile_overflow_combined_TIMEOUT := 1200
 TESTS += tile_overflow_saturate
 TEST_tile_overflow_saturate_BENCH := tile_2x2_8
 TEST_tile_overflow_saturate_ARGS := +seed=63 +test=tile_overflow_saturate +timeout=1000000
-TEST_tile_overflow_saturate_XFAIL := the channel raises one RUN_SATURATED event for every hit past 1023 (73 for a run of 1,096 hits), the specification one for the run
