@@ -6,8 +6,9 @@ the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
-form. "Not yet" means the covering test does not exist yet, and the
-README lists it.
+form. Rows 28 to 30 are cases that the tile reference model stopped at,
+so no tile test could reach them. "Not yet" means the covering test does
+not exist yet, and the README lists it.
 
 .. list-table::
    :header-rows: 1
@@ -266,3 +267,35 @@ README lists it.
        is the first character in normal mode after a test mode of 127
        characters or more.
      - ``link_prbs``, ``link_loopback``.
+   * - 28
+     - A time or sync marker that reaches the hit buffer while a buffer run
+       is pending stopped the tile model, so the specified handling (run
+       written ahead of the marker, run discarded with one entry free,
+       marker dropped with none) was tested at no level with the whole
+       chip. The specification did not say whether a dropped marker leaves
+       the run pending or how it is counted.
+     - medium
+     - The specification now says that a dropped marker raises one
+       ``BUFFER_DROP`` event and leaves the run pending, and that a
+       discarded run raises one ``RUN_SATURATED`` event with source 63. The
+       model carries markers through the buffer in merge order.
+     - ``tile_markers_full`` (all three outcomes, with a sync marker and
+       time markers, on the 2 x 2 tile with 8 channels).
+   * - 29
+     - A drop run left undecided in the oldest epoch at a fourth sync
+       stopped the tile model, and the specification did not say whether
+       its count still goes into a summary.
+     - low
+     - Such a run is a stale record. It counts once in ``STALE``, goes into
+       no summary and is still sent in combined readout.
+     - ``tile_markers_stale`` (a channel drop run, triggered and combined
+       readout).
+   * - 30
+     - A chip that counts from reset to tile time 2^24 without a sync
+       stopped the tile model, which also took tile time 0 at the fall of
+       ``rst_n`` instead of the first cycle out of reset.
+     - low
+     - The model predicts the marker of every block from the first cycle
+       out of reset, in epoch 0, which the specification now states.
+     - ``tile_markers_reset``, only with ``TILE_TARGETS=1`` (about 16.8
+       million cycles).

@@ -593,7 +593,9 @@ Bits [51:49] give the subtype and [48:8] the payload. Unlisted bits are 0.
      - [48:47] old upstream port, [46:45] new upstream port
 
 A time marker is emitted for every tile time that is a multiple of ``2^24``,
-including tile time 0 in the first cycle after reset. When a sync load lands
+including tile time 0 in the first cycle after reset. The count from reset
+is epoch 0, so a chip that reaches tile time ``2^24`` without a sync emits a
+marker with high byte 1 and epoch 0. When a sync load lands
 on a multiple of ``2^24`` or moves the time into another ``2^24`` block, a
 marker with the new block's stamp and the new epoch is emitted at the load.
 It leaves in time order with the hits: after every hit older than it, before
@@ -762,6 +764,13 @@ run is discarded with a ``RUN_SATURATED`` error. A marker that finds no entry
 free is dropped and counted in ``BUF_DROPS``. The four reserved entries
 cover two marker and run pairs in one overflow.
 
+A dropped marker raises one ``BUFFER_DROP`` event, like a dropped hit, and
+a discarded run raises one ``RUN_SATURATED`` event with source 63. The hits
+of a discarded run stay counted in ``BUF_DROPS``. A marker dropped while a
+run is pending leaves the run pending, so the hits after the marker keep
+joining it until it is written. For example, with no entry free, a run of
+30 hits, a dropped time marker and 50 more hits become one run of 80 hits.
+
 Readout modes
 ~~~~~~~~~~~~~
 
@@ -858,7 +867,9 @@ the Δ of every sync whose sync marker it has not yet read, up to three, and
 compares a record of an older epoch after adding those Δs to its stamp.
 Trigger times in the table are moved by Δ at the load edge. If a fourth sync
 comes while records of the oldest pending epoch remain undecided, those records are decided as matching no trigger, and each raises
-``STALE_EPOCH`` (in triggered and combined modes). Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
+``STALE_EPOCH`` (in triggered and combined modes). A drop run is such a
+record while its last stamp is not decidable. It then counts once in
+``STALE`` and in no summary, and in combined readout it is still sent. Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
 never cause this.
 
 Burst capacity

@@ -131,6 +131,19 @@ whether a point was reached and by which tests.
    * - trigger exactly L ticks after its stamp
      - ``c_trigger_age_equals_latency``
      - ``tile_modes_exact_latency``, ``matcher_exact_L``
+   * - time or sync marker next to a pending hit-buffer run: the run
+       written ahead of the marker, discarded with one entry free, and kept
+       pending while the marker is dropped with none free
+     - ``cg_error_class.class_code.run_saturated``,
+       ``cg_error_class.class_code.buffer_drop``
+     - ``tile_markers_full``
+   * - channel drop run in a stale epoch, in triggered and combined readout
+     - ``cg_error_class.class_code.stale_epoch``
+     - ``tile_markers_stale``
+   * - tile time reaching 2^24 from reset without a sync
+     - ``cg_packet_type.packet.time_marker`` (no point of its own)
+     - ``tile_markers_reset``, registered only with ``TILE_TARGETS=1``
+       because it runs about 16.8 million cycles
 
 The route points are taken when the upstream port changes. A change by a
 ``ROUTE`` write or by failover is *in flight* when the old port's
@@ -150,6 +163,17 @@ into the order in which the chip started the packets on its two lines
 (recorded by monitors on both lines) before the model compares it. Nothing
 may be lost or duplicated, and no hit may start on the old line after the
 move.
+
+``tile_markers_full`` holds the root's hit buffer full in triggered readout
+with ``LATENCY`` at 16,383, so nothing leaves the banks for about 16,700
+cycles. In that time two syncs and a 2^24 crossing bring five markers. The
+first sync marker meets a pending run with four entries free, and the run
+is written ahead of it. The second meets another run with one entry free
+and discards it. The time marker of the crossing finds no entry free and
+is dropped, and the run pending there keeps growing. ``SYNC_BASE`` and the
+SYNC correction place the loads so that each moves the time into another
+block. Each run lies in its own trigger window, which holds only dropped
+hits, so the run counts reach the controller through the summaries.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after

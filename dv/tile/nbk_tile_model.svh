@@ -391,10 +391,15 @@ class nbk_tile_model;
     return sync_bases[s * MAX_CHIPS + k];
   endfunction
 
-  // Tile time of cycle `when` in the time base of sync s; s = -1 is the count
-  // from reset, whose offset of a few cycles only matters next to a 2^24 multiple
+  // Cycle of tile time 0 after reset. Without a release that a test has
+  // noted we take the reset itself, a few cycles early.
+  function longint reset_zero(int k);
+    return (release_when[k] >= 0) ? release_when[k] : chip_reset_when[k];
+  endfunction
+
+  // Tile time of cycle `when` in the time base of sync s; s = -1 is the count from reset
   function logic [31:0] time_in_base(int k, int s, longint when);
-    if (s < 0) return 32'(when - chip_reset_when[k]);
+    if (s < 0) return 32'(when - reset_zero(k));
     return sync_base(k, s) + 32'(syncs[s].correction) + 32'(when - syncs[s].commit) +
            32'(stamp_skew);
   endfunction
@@ -423,9 +428,13 @@ class nbk_tile_model;
     logic [31:0] t;
     longint c;
     if (from > to) return;
+
+    // The marker of tile time 0 is optional in compare, so the count from
+    // reset starts at the first block after it
     if (s < 0) begin
-      if (to - chip_reset_when[k] >= 64'h100_0000 - 64)
-        fail($sformatf("model: chip %0d counts 2^24 cycles from reset without a sync, not modelled", k));
+      for (c = reset_zero(k) + 64'h100_0000; c <= to; c += 64'h100_0000)
+        if (c >= from)
+          markers.push_back(time_marker(k, 8'((c - reset_zero(k)) >> 24), 0, (when >= 0) ? when : c));
       return;
     end
     t = time_in_base(k, s, from);
@@ -510,6 +519,8 @@ class nbk_tile_model;
     int count;
     bit buffer_run;        // drop run of the hit buffer
     bit stale;             // decided as matching no trigger at a fourth sync
+    int marker;            // index of a time or sync marker in the hit buffer, else -1
+    longint place;         // merge order in the hit buffer
   } hit_t;
 
   typedef struct {
@@ -550,6 +561,8 @@ class nbk_tile_model;
     h.count = 0;
     h.buffer_run = 0;
     h.stale = 0;
+    h.marker = -1;
+    h.place = 0;
     return h;
   endfunction
 
@@ -1122,12 +1135,13 @@ class nbk_tile_model;
     int n = held.size();
     longint decidable = lo;
     longint cost;
-    if (readout != NBK_READOUT_STREAM)
+    if (readout != NBK_READOUT_STREAM && h.marker < 0)
       decidable = (h.run ? h.last_when : h.when) + longint'(regs[k][NBK_REG_LATENCY][13:0]) +
                   longint'(regs[k][NBK_REG_PRE][12:0]) + NBK_G_CYCLES + 1;
     b.hit = h;
-    b.entries = h.run ? 1 : h.samples;
-    b.sent = readout != NBK_READOUT_TRIGGERED || (!h.run && in_trigger_window(k, h, ts));
+    b.entries = (h.run || h.marker >= 0) ? 1 : h.samples;
+    b.sent = readout != NBK_READOUT_TRIGGERED || h.marker >= 0 ||
+             (!h.run && in_trigger_window(k, h, ts));
     b.arrive_lo = lo;
     b.arrive_hi = hi;
     b.decide_lo = (decidable > lo) ? decidable : lo;
@@ -1147,9 +1161,49 @@ class nbk_tile_model;
     held.push_back(b);
   endfunction
 
+  // Free bank entries for a record that reaches the buffer from `lo` to `hi`
+  function void bank_free(ref buffered_t held [$], longint lo, longint hi, output int free_min,
+                          output int free_max);
+    int occupied_min = 0;
+    int occupied_max = 0;
+    foreach (held[j]) begin
+      if (held[j].leave_lo > hi) occupied_min += held[j].entries;
+      if (held[j].leave_hi >= lo) occupied_max += held[j].entries;
+    end
+    free_min = NBK_BUFFER_DEPTH - occupied_max;
+    free_max = NBK_BUFFER_DEPTH - occupied_min;
+  endfunction
+
+  // Cycles in which marker m may reach the hit buffer, and its place in the
+  // merge order. A sync marker and the markers around its load come after
+  // every hit stamped before the SYNC's commit and before every hit of the
+  // new time base, and no hit has a known stamp in between.
+  function void marker_arrival(int k, record_t m, int horizon, output longint lo,
+                               output longint hi, output longint place);
+    bit is_sync = m.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SYNC_MARKER;
+    longint load_lo;
+    longint load_hi;
+    lo = m.when;
+    hi = m.when + horizon + 1 + fifo_slack + 16;
+    place = m.when * 128 - 1;
+    if (first_sync[k] < 0) return;
+    for (int i = first_sync[k]; i < syncs.size(); i++) begin
+      automatic longint offset = m.when - syncs[i].commit;
+      if (is_sync ? offset != 0 : (offset != -1 && offset != 1)) continue;
+      load_range(k, i, load_lo, load_hi);
+      lo = load_lo;
+      hi = load_hi + horizon + fifo_slack + 16;
+      place = syncs[i].commit * 128 + offset + 1;
+      return;
+    end
+  endfunction
+
   // Records of chip k through the hit buffer in merge order: full-buffer drops
-  // folded into buffer runs, then the records a fourth sync makes stale
-  function void buffer_stage(int k, int readout, ref trig_state_t ts [$], ref hit_t hits [$]);
+  // folded into buffer runs, markers where the test checks the buffer, then
+  // the records a fourth sync makes stale. Markers the buffer drops are taken
+  // out of `markers`.
+  function void buffer_stage(int k, int readout, ref trig_state_t ts [$], ref hit_t hits [$],
+                             ref record_t markers [$]);
     int horizon = int'(regs[k][NBK_REG_HORIZON][15:0]);
     int run_room = int'(regs[k][NBK_REG_RUN_ROOM][10:0]);
     int limit = NBK_BUFFER_DEPTH - NBK_BUFFER_RESERVED;
@@ -1159,9 +1213,30 @@ class nbk_tile_model;
     bit run_open = 0;
     longint run_lo = 0;
     longint run_hi = 0;
+    bit dropped [int];
 
     order = hits;
-    order.sort(x) with (x.when * 128 + (x.run ? 0 : 1 + x.channel));
+    foreach (order[i])
+      order[i].place = order[i].when * 128 + (order[i].run ? 0 : 1 + order[i].channel);
+    if (buffer_checked)
+      foreach (markers[m]) begin
+        automatic hit_t h;
+        h.channel = -1;
+        h.when = markers[m].when;
+        h.stamp = '0;
+        h.epoch = markers[m].epoch;
+        h.samples = 0;
+        foreach (h.codes[c]) h.codes[c] = '0;
+        h.run = 0;
+        h.last_when = markers[m].when;
+        h.count = 0;
+        h.buffer_run = 0;
+        h.stale = 0;
+        h.marker = m;
+        marker_arrival(k, markers[m], horizon, h.written, h.written_max, h.place);
+        order.push_back(h);
+      end
+    order.sort(x) with (x.place);
 
     foreach (order[i]) begin
       automatic hit_t h = order[i];
@@ -1177,6 +1252,50 @@ class nbk_tile_model;
         lo = syncs[s + 1].commit + horizon;
       if (h.written > lo) lo = h.written;
       hi = ((h.written_max > lo) ? h.written_max : lo) + fifo_slack + 16;
+
+      // A marker closes a pending run. The run goes in ahead of it while two
+      // entries are free, is discarded when one is, and stays pending when
+      // none is, because the marker is then dropped.
+      if (h.marker >= 0) begin
+        automatic int free_min;
+        automatic int free_max;
+        lo = h.written;
+        hi = h.written_max;
+        if (run_open && lo > run_hi + 2) begin
+          buffer_add(k, readout, run, run_lo, run_hi, ts, held);
+          run_open = 0;
+        end else if (run_open && hi >= run_lo) begin
+          fail($sformatf("model: chip %0d marker of cycle %0d arrives while its buffer run may be written (%0d to %0d)",
+                         k, h.when, run_lo, run_hi));
+          continue;
+        end
+        bank_free(held, lo, hi, free_min, free_max);
+        if (run_open && free_min >= 2) begin
+          run.written = lo;
+          run.written_max = hi;
+          buffer_add(k, readout, run, lo, hi, ts, held);
+          run_open = 0;
+          bank_free(held, lo, hi, free_min, free_max);
+        end else if (run_open && free_min == 1 && free_max == 1) begin
+          run_open = 0;
+          count_error(k, NBK_ERR_RUN_SATURATED, 63);
+        end else if (run_open && free_max > 0) begin
+          fail($sformatf("model: chip %0d buffer state at the marker of cycle %0d not decidable (%0d to %0d entries free)",
+                         k, h.when, free_min, free_max));
+          continue;
+        end
+        if (free_min >= 1) begin
+          buffer_add(k, readout, h, lo, hi, ts, held);
+        end else if (free_max <= 0) begin
+          dropped[h.marker] = 1;
+          buf_drops[k]++;
+          count_error(k, NBK_ERR_BUFFER_DROP, 0);
+        end else begin
+          fail($sformatf("model: chip %0d buffer state at the marker of cycle %0d not decidable (%0d to %0d entries free)",
+                         k, h.when, free_min, free_max));
+        end
+        continue;
+      end
 
       if (run_open) begin
         if (hi < run_lo) begin
@@ -1234,10 +1353,6 @@ class nbk_tile_model;
         run_open = 1;
         buf_drops[k]++;
         count_error(k, NBK_ERR_BUFFER_DROP, 0);
-        for (int i = window_first_sync; i < syncs.size(); i++)
-          if (syncs[i].commit + horizon + 16 >= lo && syncs[i].commit <= run_hi + sync_guard)
-            fail($sformatf("model: chip %0d sync marker near the buffer run from cycle %0d, not modelled",
-                           k, h.when));
       end else begin
         fail($sformatf("model: chip %0d buffer state for the record at cycle %0d not decidable (%0d to %0d entries used)",
                        k, h.when, occupied_min, occupied_max));
@@ -1246,20 +1361,18 @@ class nbk_tile_model;
     if (run_open) buffer_add(k, readout, run, run_lo, run_hi, ts, held);
 
     // At a fourth sync with three sync markers unread, the undecided records
-    // of the oldest epoch are decided as matching no trigger
+    // of the oldest epoch, drop runs included, are decided as matching no trigger
     if (readout != NBK_READOUT_STREAM && first_sync[k] >= 0)
       for (int i = window_first_sync; i < syncs.size(); i++)
         foreach (held[j]) begin
           automatic bit known;
           automatic int s = sync_at(k, held[j].hit.when, known);
+          if (held[j].hit.marker >= 0) continue;
           if (s != i - 4 || s < first_sync[k] || held[j].hit.stale) continue;
           if (held[j].decide_hi < syncs[i].commit) continue;
           if (held[j].decide_lo <= syncs[i].commit + sync_guard)
             fail($sformatf("model: chip %0d record at cycle %0d may be decided before or after the sync at cycle %0d",
                            k, held[j].hit.when, syncs[i].commit));
-          else if (held[j].hit.run)
-            fail($sformatf("model: chip %0d drop run at cycle %0d in a stale epoch, not modelled", k,
-                           held[j].hit.when));
           else begin
             held[j].hit.stale = 1;
             stale_records[k] += held[j].entries;
@@ -1268,28 +1381,65 @@ class nbk_tile_model;
         end
 
     hits.delete();
-    foreach (held[j]) hits.push_back(held[j].hit);
+    foreach (held[j]) if (held[j].hit.marker < 0) hits.push_back(held[j].hit);
+    if (dropped.size() > 0) begin
+      automatic record_t kept [$];
+      foreach (markers[m]) if (!dropped.exists(m)) kept.push_back(markers[m]);
+      markers = kept;
+    end
+  endfunction
+
+  // Sync markers at their place between epochs, and time markers
+  function void predict_markers(int k, ref record_t markers [$]);
+    for (int i = window_first_sync; i < syncs.size(); i++) begin
+      automatic record_t r;
+      automatic logic [40:0] payload = '0;
+      automatic bit known_delta;
+      automatic int epoch;
+      if (first_sync[k] < 0 || i < first_sync[k]) continue;
+      epoch = (i - first_sync[k] + 1) % 4;
+      known_delta = i > first_sync[k];
+      if (known_delta)
+        payload[NBK_SMK_DELTA_HI-8:NBK_SMK_DELTA_LO-8] =
+          32'(syncs[i].correction) - 32'(syncs[i-1].correction) +
+          32'(syncs[i-1].commit - syncs[i].commit) + sync_base(k, i) - sync_base(k, i - 1);
+      payload[NBK_SMK_SEQ_HI-8:NBK_SMK_SEQ_LO-8] = syncs[i].seq;
+      payload[NBK_SMK_EPOCH_HI-8:NBK_SMK_EPOCH_LO-8] = 2'(epoch);
+      r.kind = NBK_KIND_CTRL;
+      r.bits = control_packet(k, NBK_SUB_SYNC_MARKER, payload);
+      // Delta unknown for the first sync after reset: marked by epoch -1 - epoch
+      r.epoch = known_delta ? epoch : -1 - epoch;
+      r.when = syncs[i].commit;
+      r.may_be_lost = 0;
+      r.trig = -1;
+      markers.push_back(r);
+    end
+    predict_time_markers(k, markers);
+    markers.sort(x) with (x.when);
   endfunction
 
   // Expected records of chip k, in the chip's output order
   function void predict(int k, ref record_t expected [$], ref record_t summaries [$]);
     hit_t hits [$];
     trig_state_t ts [$];
+    record_t markers [$];
     int readout = int'(regs[k][NBK_REG_MODE][1:0]);
     int pre = int'(regs[k][NBK_REG_PRE][12:0]);
     int post = int'(regs[k][NBK_REG_POST][15:0]);
 
     predict_hits(k, hits);
     if (readout != NBK_READOUT_STREAM) predict_triggers(k, ts);
-    buffer_stage(k, readout, ts, hits);
+    predict_markers(k, markers);
+    buffer_stage(k, readout, ts, hits, markers);
+    foreach (markers[i]) expected.push_back(markers[i]);
 
     foreach (hits[i]) begin
       automatic int match = -1;
       automatic int match_count = 0;
       if (hits[i].run) begin
-        // Counted by every accepted trigger whose window overlaps the run
+        // Counted by every accepted trigger whose window overlaps the run, unless stale
         foreach (ts[j])
-          if (ts[j].accepted && hits[i].last_when >= ts[j].moment - pre &&
+          if (ts[j].accepted && !hits[i].stale && hits[i].last_when >= ts[j].moment - pre &&
               hits[i].when <= ts[j].moment + post)
             ts[j].drops += hits[i].count;
         if (readout != NBK_READOUT_TRIGGERED) begin
@@ -1333,31 +1483,6 @@ class nbk_tile_model;
       if (match >= 0) ts[match].hits++;
     end
 
-    // Sync markers at their place between epochs
-    for (int i = window_first_sync; i < syncs.size(); i++) begin
-      automatic record_t r;
-      automatic logic [40:0] payload = '0;
-      automatic bit known_delta;
-      automatic int epoch;
-      if (first_sync[k] < 0 || i < first_sync[k]) continue;
-      epoch = (i - first_sync[k] + 1) % 4;
-      known_delta = i > first_sync[k];
-      if (known_delta)
-        payload[NBK_SMK_DELTA_HI-8:NBK_SMK_DELTA_LO-8] =
-          32'(syncs[i].correction) - 32'(syncs[i-1].correction) +
-          32'(syncs[i-1].commit - syncs[i].commit) + sync_base(k, i) - sync_base(k, i - 1);
-      payload[NBK_SMK_SEQ_HI-8:NBK_SMK_SEQ_LO-8] = syncs[i].seq;
-      payload[NBK_SMK_EPOCH_HI-8:NBK_SMK_EPOCH_LO-8] = 2'(epoch);
-      r.kind = NBK_KIND_CTRL;
-      r.bits = control_packet(k, NBK_SUB_SYNC_MARKER, payload);
-      // Delta unknown for the first sync after reset: marked by epoch -1 - epoch
-      r.epoch = known_delta ? epoch : -1 - epoch;
-      r.when = syncs[i].commit;
-      r.may_be_lost = 0;
-      r.trig = -1;
-      expected.push_back(r);
-    end
-    predict_time_markers(k, expected);
     expected.sort(x) with (x.when);
 
     if (readout == NBK_READOUT_STREAM) return;

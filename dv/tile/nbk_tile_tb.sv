@@ -804,6 +804,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_buffer.svh"
   `include "nbk_tile_ports.svh"
   `include "nbk_tile_resets.svh"
+  `include "nbk_tile_markers.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -883,6 +884,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_buffer_")) run_buffer_test(test_name);
         else if (has_prefix(test_name, "tile_ports_")) run_ports_test(test_name);
         else if (has_prefix(test_name, "tile_resets_")) run_resets_test(test_name);
+        else if (has_prefix(test_name, "tile_markers_")) run_markers_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     $display("checks %0d errors %0d", check_count, error_count);

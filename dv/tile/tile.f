@@ -9,6 +9,7 @@
 +incdir+dv/tile_buffer
 +incdir+dv/tile_ports
 +incdir+dv/tile_resets
++incdir+dv/tile_markers
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
