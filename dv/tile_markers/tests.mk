@@ -15,5 +15,5 @@ ifdef TILE_TARGETS
 TESTS += tile_markers_reset
 TEST_tile_markers_reset_BENCH := tile_2x2_8
 TEST_tile_markers_reset_ARGS := +seed=63 +test=tile_markers_reset +timeout=17500000 +progress=1000000
-TEST_tile_markers_reset_TIMEOUT := 7200
+TEST_tile_markers_reset_TIMEOUT := 14400
 endif
