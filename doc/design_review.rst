@@ -343,10 +343,11 @@ README lists it.
      - A run saturates when a joining hit would take its count past 1023 or
        its span past ``2^17 - 1``. It raises one ``RUN_SATURATED`` event
        with the channel as source, and every hit is still counted in
-       ``CH_DROPS``. The design raises one event for every hit past 1023
-       (73 for a run of 1,096 hits), so the covering test is listed as a
-       known failure.
-     - ``tile_overflow_saturate`` (1,096 hits on one channel).
+       ``CH_DROPS``. The channel raised one event for every hit past 1023
+       (73 for a run of 1,096 hits), so it now keeps a flag per run and
+       raises the event once, as the hit buffer does.
+     - ``tile_overflow_saturate`` (1,096 hits on one channel),
+       ``channel_drops`` (one event per saturated run).
    * - 33
      - The same question for a buffer run, whose source field is 63.
      - low
@@ -355,3 +356,35 @@ README lists it.
        counting every hit.
      - ``tile_overflow_stream`` (a run at ``RUN_ROOM`` 2047 pending through
        the drain).
+   * - 34
+     - A time or sync marker that reaches the hit buffer while a buffer run
+       is pending stopped the tile model, so the specified handling (run
+       written ahead of the marker, run discarded with one entry free,
+       marker dropped with none) was tested at no level with the whole
+       chip. The specification did not say whether a dropped marker leaves
+       the run pending or how it is counted.
+     - medium
+     - The specification now says that a dropped marker raises one
+       ``BUFFER_DROP`` event and leaves the run pending, and that a
+       discarded run raises one ``RUN_SATURATED`` event with source 63. The
+       model carries markers through the buffer in merge order.
+     - ``tile_markers_full`` (all three outcomes, with a sync marker and
+       time markers, on the 2 x 2 tile with 8 channels).
+   * - 35
+     - A drop run left undecided in the oldest epoch at a fourth sync
+       stopped the tile model, and the specification did not say whether
+       its count still goes into a summary.
+     - low
+     - Such a run is a stale record. It counts once in ``STALE``, goes into
+       no summary and is still sent in combined readout.
+     - ``tile_markers_stale`` (a channel drop run, triggered and combined
+       readout).
+   * - 36
+     - A chip that counts from reset to tile time 2^24 without a sync
+       stopped the tile model, which also took tile time 0 at the fall of
+       ``rst_n`` instead of the first cycle out of reset.
+     - low
+     - The model predicts the marker of every block from the first cycle
+       out of reset, in epoch 0, which the specification now states.
+     - ``tile_markers_reset``, only with ``TILE_TARGETS=1`` (about 16.8
+       million cycles).

@@ -12,6 +12,7 @@
 +incdir+dv/tile_queue
 +incdir+dv/tile_cut
 +incdir+dv/tile_overflow
++incdir+dv/tile_markers
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
