@@ -765,8 +765,9 @@ any entry is free. A pending run is written at its place in the stream once
 ``RUN_ROOM`` entries are free, or just before a marker, which closes it so
 that a run never spans a marker. While a run is pending, every arriving hit joins it.
 
-A hit is taken or dropped whole, decided at its first sample, and
-``BUF_DROPS`` and run counts count hits. A channel drop run that arrives at
+A hit is taken or dropped whole, decided at its first sample.
+``BUF_DROPS`` counts dropped records (a hit, a channel drop run or a marker
+counts one), and a run's count counts hits. A channel drop run that arrives at
 a full buffer joins the pending run with its count and last stamp. A
 channel run is taken or dropped like a hit, and one that is dropped with no
 run pending opens the buffer run with its own first stamp, last stamp and
@@ -1620,7 +1621,7 @@ the increment is not lost.
      - BUF_DROPS
      - RO
      - 0
-     - hits dropped by the hit buffer
+     - records dropped by the hit buffer (see `Hit buffer`_)
    * - 31
      - TRIG_ACCEPTED
      - RO
