@@ -283,7 +283,19 @@ test or a weakness, with its reason.
   its own end.
 - The tile reference model lets a channel FIFO head leave up to 100 cycles
   after it is releasable and reports a drop decision inside that band as
-  undecidable, so the drop-run tests keep their hits clear of it. For a
+  undecidable, so the drop-run tests keep their hits clear of it. The
+  specification gives the merge only an order and a rate ("The merge takes
+  the oldest head of the 64 channel FIFOs", one record per cycle), not the
+  cycle a head leaves, so the band stays. The same holds for the band in
+  which a buffered record leaves (the router's order between sources is
+  free), the sync load edge (the cycles from arrival to the end of the field
+  check are not given), the trigger age below the root (a started group or
+  character always finishes) and the trigger slot, which follows from the
+  first two. A marker's free-entry count is exact while no record can leave
+  the banks, and the count from reset starts at the specification's first
+  cycle out of reset. `tile_overflow_combined` lets a head wait at most 30
+  cycles (`fifo_slack`), so that 8 channels can fill the buffer within the
+  12,544 ticks in which nothing is decidable. For a
   `PERIOD` that is not a power of two the model takes each sync load cycle
   from the first firing after it, which needs `PERIOD` wider than the load
   range (about 1,740 cycles on the 2 x 2 tile). `tile_modes_periodic` runs
@@ -291,18 +303,45 @@ test or a weakness, with its reason.
   such a `PERIOD`, a `PERIOD` write between firings and a power-of-two
   firing in the load cycle are modelled but not reached by a tile test.
 - Hit-buffer overflow and stale epochs are predicted by the model only when
-  a test asks for it (`tile_buffer_full`, `tile_buffer_stale`). The model
-  stops with "not modelled" at a saturating buffer run, a channel drop run
-  reaching a full buffer, a marker while a buffer run is pending and a drop
-  run in a stale epoch, which no test reaches. When a buffered record
-  leaves is estimated (one record a cycle once decidable, 400 cycles a hop
-  for every packet sent), and a state inside that band is reported as
-  undecidable. It counts one `BUFFER_DROP` event per dropped hit and one
-  `STALE_EPOCH` event per stale record, and the tests use single-sample hits
-  only, where the readings agree. `tile_buffer_full` fills the root chip's
-  buffer in triggered readout with `RUN_ROOM` at its reset value. The same
-  test in combined readout (`+combined=1`) takes about 760,000 more cycles
-  and is run only by hand.
+  a test asks for it (`tile_buffer_full`, `tile_buffer_stale`, the
+  `tile_overflow_*` and `tile_markers_*` tests), and markers go through the
+  model's hit buffer only where a test sets `buffer_checked`. The model no
+  longer stops at any overflow case. Saturation by span is modelled but not
+  tested: a channel run is written within about `HORIZON` ticks of its first
+  hit, so its span cannot reach 2^17 - 1. A buffer run saturating by span, a
+  channel run taking a buffer run past 1023 and a run of exactly 1023 hits
+  are modelled but reached by no test. When a buffered record leaves is
+  estimated (one record a cycle once decidable, 400 cycles a hop for every
+  packet sent), and a state inside that band is reported as undecidable.
+  `tile_buffer_full` fills the root chip's buffer in triggered readout with
+  `RUN_ROOM` at its reset value. The same test in combined readout
+  (`+combined=1`) takes about 760,000 more cycles and is run only by hand.
+- `tile_overflow_stream` holds the root chip's output with XOFF from the
+  controller. The specification does not give how many decided records then
+  wait between the banks and the line, so the model cannot place the first
+  drop. The test checks the runs against the model's records by a walk:
+  each run starts at the first missing record and covers exactly its count,
+  and a saturated run covers everything up to the next record sent. It
+  requires at least 2,044 hits before the first run and takes the expected
+  `BUF_DROPS`, BUFFER_DROP and RUN_SATURATED counts from the runs it sees.
+  `tile_overflow_combined` predicts its run exactly. Mutant M014 (the sign
+  of the buffer run offset) survives `tile_overflow_combined` and is killed
+  only by its own unit test.
+- The overflow readings of the interface specification (when a run
+  saturates, one `RUN_SATURATED` event per run, a dropped channel run
+  counting one in `BUF_DROPS`, a dropped marker leaving a pending run
+  pending) were decided while the model was extended to them, and the
+  first two were settled after the design's behaviour was seen. The channel
+  raised one `RUN_SATURATED` event for every hit past 1023, against one per
+  run in the hit buffer and the specification, and was changed to one per
+  run.
+- `tile_markers_full` reaches each outcome of a marker next to a pending
+  buffer run once, on one seed, in triggered readout only, where a run shows
+  only as a summary's drop count. The model predicts a dropped sync marker
+  as dropped and counted, but the specification does not say what the
+  matcher does with the Δ of a sync whose marker it never reads, and no
+  test drops a sync marker. `tile_markers_stale` covers a channel drop run
+  in a stale epoch, not a buffer run.
 - The counter checks of `tile_modes_counters` are exact for `PKT_IN` and
   `PKT_OUT` only on a quiet tile with one command at a time and check
   `KCHAR_OUT` only against a bound of one flow-control character per 128
@@ -343,8 +382,10 @@ test or a weakness, with its reason.
   the chip produces, by a search over `SYNC_BASE`, because the
   specification places the load only relative to the field check. The model
   predicts markers next to a sync load only when every load edge in its
-  range gives the same markers, or after that search, and a count from
-  reset that reaches 2^24 without a sync is not modelled. The 32-bit stamp
+  range gives the same markers, or after that search. A count from reset
+  that reaches 2^24 without a sync is checked by `tile_markers_reset`, which
+  runs about 16.8 million cycles (2,196 s of processor time), so it is
+  registered only with `TILE_TARGETS=1` and CI does not run it. The 32-bit stamp
   rebuild uses the last marker seen in a compared window, so a marker that
   arrives between two windows is missed. `tile_time_wrap` uses the reset
   `PRE` and `POST`, one window across the wrap in each of triggered and
@@ -526,11 +567,8 @@ test or a weakness, with its reason.
   edge when that edge came while it was busy and it is idle again in cycle
   *n + 3*. The tile tests reach that case rarely (once in
   `tile_modes_cross_only` on its seed).
-- Three points of the test plan are excluded. `FIFO_OVERFLOW` is prevented
-  by flow control and no tile test forces it, `RUN_SATURATED` is reached
-  only by the throughput target, and a buffer drop run is sent only by the
-  throughput target, because the buffer overflow test runs in triggered
-  readout, where drop runs are not sent. The route change and failover in
+- Every point of the test plan is reached, and none is excluded. The route
+  change and failover in
   flight are reached once or twice each (`tile_route_change`,
   `tile_failover`) and the sync with hits in the channel FIFOs four times
   (`tile_time_wrap`). Packet types and error classes are counted only for
