@@ -165,11 +165,21 @@ test or a weakness, with its reason.
   50-draw figure comes from the flat build before the report rule and the
   configuration split, which do not touch the timing path, and was not
   rerun.
-- The alignment figures of the 4 x 4 and 2 x 10 tiles come from chips built
-  with 8 channels (`NUM_CHANNELS`), because alignment does not depend on the
-  channel count and a 64-channel chip simulated about 2.5 times slower. The
-  2 x 2 tile keeps 64 channels. `make test` runs three draws on the 4 x 4
-  tile (`tile_align_4x4`) and five on the 2 x 2 tile (`tile_align`). The
+- Most tile tests run on the 2 x 2 tile with 8 channels a chip
+  (`tile_2x2_8`), because their subject does not depend on the channel count
+  and such a chip simulates several times faster. The channel-side tests at
+  full width (`tile_bootstrap_regs`, the readout, `cross_only` and `drops`
+  tests of `tile_modes`, `tile_buffer_*` and `tile_time_*`) run on a single
+  64-channel chip under the controller (`tile_1x1`), where every check is on
+  the root and nothing is forwarded. `tile_bootstrap_regs` reads only the
+  root's register map, and `tile_modes_counters` reads the counters of
+  channels 0 to 7 only. `tile_route_change` stays on the 2 x 2 tile of
+  64-channel chips (`tile_2x2`), because at 8 channels its phase without
+  hold did not reach `c_route_change_old_line_busy` or
+  `c_route_change_in_flight`, and so does `tile_failover`, which failed at
+  8 channels under the earlier route change order. The alignment figures of
+  the 4 x 4 and 2 x 10 tiles and `tile_align` come from chips built with 8
+  channels, because alignment does not depend on the channel count. The
   2 x 10 tile is built only by the target runs, with `TILE_TARGETS=1`.
 - CI misses its half-hour aim. `make ci` runs the tests once, on benches
   built with coverage, beside lint, elab, the proofs and the mutants. A
