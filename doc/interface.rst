@@ -1230,10 +1230,15 @@ arrive in either order. The controller clears hold once it has seen both,
 or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
 this port as zero. The second way is safe because a start-of-packet on the
 old line is decoded within 65 cycles of its commit, while the report needs at
-least 360 cycles for its first hop. A flush marker that has not started when
-a ``ROUTE`` write clears hold is dropped, and the controller discards a late
-flush marker of a failover whose hold it has already cleared (its port
-fields identify it).
+least 360 cycles for its first hop. The marker starts only at the far end's
+XON, like any other packet. When the line from the old parent has died, the
+chip keeps the last flow-control state it took from that parent (see `Flow
+control`_). If that state was XOFF, for example because a burst through the
+chip had filled the parent's data FIFO for this port just before the cut,
+the marker never starts and only the second way clears hold. A flush marker
+that has not started when a ``ROUTE`` write clears hold is dropped, and the
+controller discards a late flush marker of a failover whose hold it has
+already cleared (its port fields identify it).
 
 A failover during hold is handled in the same way. Every failover queues a
 flush marker on the port it leaves, naming that port as old and the port it

@@ -23,9 +23,31 @@ nbk_ctl_bfm #(.NAME("route west monitor")) u_route_west (
   .link_tx(route_west_unused)
 );
 
+// Flow state that the moved chip's power-up parent sends it on the line into
+// its north port, recorded at every change the monitor decodes
+wire route_tx_parent = link_tx[ROUTE_CHIP - COLS][NBK_PORT_SOUTH];
+wire route_parent_unused;
+longint parent_flow_edges [$];
+bit parent_flow_xon [$];
+
+nbk_ctl_bfm #(.NAME("route parent monitor")) u_route_parent (
+  .clk(clk),
+  .link_rx(route_tx_parent),
+  .link_tx(route_parent_unused)
+);
+
 initial begin
   u_route_north.reply_enable = 0;
   u_route_west.reply_enable = 0;
+  u_route_parent.reply_enable = 0;
+end
+
+always @(posedge clk) begin
+  automatic bit last = (parent_flow_xon.size() > 0) ? parent_flow_xon[$] : 1'b1;
+  if (u_route_parent.far_xon_next != last) begin
+    parent_flow_edges.push_back(now_edge());
+    parent_flow_xon.push_back(u_route_parent.far_xon_next);
+  end
 end
 
 // -------------------------------------------------------------------
@@ -830,8 +852,10 @@ endtask
 // Failover of the mid-tile chip
 // -------------------------------------------------------------------
 
-// Packets the chip started on its north line after `cut`, and the one in
-// progress at the far receiver then: only these may be lost
+// Packets the chip started on its north line that were still on it at the
+// cut, of which only these may be lost, and how many the cut caught in
+// progress at the far receiver. A packet whose bits lost to the cut were
+// zeros anyway still arrives whole, so it is not caught.
 function automatic void line_packets(longint cut, int delay, ref rx_packet_t started [$],
                                      output int in_progress);
   in_progress = 0;
@@ -841,8 +865,22 @@ function automatic void line_packets(longint cut, int delay, ref rx_packet_t sta
     automatic longint arrival = p.when + delay;
     if (arrival + 9 * NBK_CLOCKS_PER_CHAR <= cut) continue;
     started.push_back(p);
-    if (arrival <= cut) in_progress++;
+    if (arrival <= cut && !arrived_whole(p)) in_progress++;
   end
+endfunction
+
+// Reached the controller as a record or an error report. The test sends no
+// command around its cuts, so a reply is never looked for.
+function automatic bit arrived_whole(rx_packet_t p);
+  automatic int k = model.index_of_id(p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
+  if (k < 0) return 0;
+  if (was_seen(k, p)) return 1;
+  foreach (model.seen_errors[k][i])
+    if (model.seen_errors[k][i].bits[NBK_PKT_HOP_LO-1:8] == p.bits[NBK_PKT_HOP_LO-1:8] &&
+        model.seen_errors[k][i].bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] ==
+        p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] + 5'(depth[ROUTE_CHIP]))
+      return 1;
+  return 0;
 endfunction
 
 function automatic bit was_seen(int k, rx_packet_t p);
@@ -853,6 +891,29 @@ function automatic bit was_seen(int k, rx_packet_t p);
         p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] + 5'(depth[ROUTE_CHIP]))
       return 1;
   return 0;
+endfunction
+
+// Far-end state that the chip keeps for its north port once the line into it
+// is cut at edge cut: 1 for XON, 0 for XOFF. A character that left the parent
+// more than the line delay before the cut arrives whole. A change within two
+// characters of that moment leaves the state unknown, and -1 is returned.
+function automatic int frozen_parent_flow(longint cut, int delay);
+  automatic longint last_arrival = cut - longint'(delay);
+  automatic longint guard = 2 * NBK_CLOCKS_PER_CHAR;
+  automatic int xon = 1;
+  foreach (parent_flow_edges[i]) begin
+    if (parent_flow_edges[i] > last_arrival - guard && parent_flow_edges[i] <= last_arrival + guard)
+      return -1;
+    if (parent_flow_edges[i] <= last_arrival) xon = int'(parent_flow_xon[i]);
+  end
+  return xon;
+endfunction
+
+// Packets the chip started on its north line after edge since
+function automatic void north_packets_since(longint since, ref rx_packet_t packets [$]);
+  packets.delete();
+  foreach (u_route_north.rx_q[i])
+    if (u_route_north.rx_q[i].when > since) packets.push_back(u_route_north.rx_q[i]);
 endfunction
 
 task automatic test_failover();
@@ -868,6 +929,9 @@ task automatic test_failover();
   longint cut;
   longint hold_reply_when;
   bit flushed;
+  int parent_flow;
+  int markers_expected;
+  rx_packet_t after_cut [$];
   record_t markers [$];
   int lock_before;
   int lock_after;
@@ -882,6 +946,9 @@ task automatic test_failover();
   bring_up();
   old_parent = parent[c];
   old_port = parent_port[c];
+  if (old_parent != ROUTE_CHIP - COLS || old_port != NBK_PORT_SOUTH)
+    fail($sformatf("failover: chip %0d hangs on chip %0d port %0d, not on the chip north of it", c,
+                   old_parent, old_port));
   down_line = line_into(c, up_port[c]);
   up_line = line_into(old_parent, old_port);
   void'(subtree_of(c, members));
@@ -893,10 +960,13 @@ task automatic test_failover();
   read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_before);
   read_port_counter(old_parent, old_port, NBK_PREG_LOCK_LOSS, far_lock_before);
 
-  // Phase 1: the downward line dies in mid-traffic. The chip's own
-  // transmitter still works, so its flush marker arrives and nothing is lost.
-  // A burst on the subtree just before the cut keeps its old line busy and
-  // leaves packets waiting for the new one.
+  // Phase 1: the downward line dies in mid-traffic and nothing is lost. A
+  // burst on the subtree just before the cut keeps its old line busy and
+  // leaves packets waiting for the new one. The chip's own transmitter still
+  // works, but it keeps the parent's flow state from before the cut. At XON
+  // the flush marker is its last packet on north. At XOFF, which the burst
+  // can leave on a larger tile, the marker never starts and is dropped at the
+  // release, so we clear hold after the parent's FIFO_LEVEL reads zero.
   model.start_window();
   sync_tile();
   first = now_edge() + 200;
@@ -908,13 +978,40 @@ task automatic test_failover();
   line_cut[down_line] = 1;
   cut = now_edge();
   wait_failover_report(c, NBK_PORT_WEST, 20000, "failover");
-  wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
-  check(flushed, "failover: no flush marker (old north, new west) from the chip");
+  parent_flow = frozen_parent_flow(cut, line_cycles[down_line]);
+  check(parent_flow >= 0,
+        $sformatf("failover: the parent's flow state changed within two characters of the cut at %0d",
+                  cut));
+  if (parent_flow == 1) $display("failover: the chip keeps the parent's XON from the cut at %0d", cut);
+  else $display("failover: the chip keeps the parent's XOFF from the cut at %0d", cut);
+  markers_expected = (parent_flow == 1) ? 1 : 0;
+  if (parent_flow == 1) begin
+    wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
+    check(flushed, "failover: no flush marker (old north, new west) from the chip");
+  end else begin
+    wait_fifo_empty(old_parent, old_port, 20000, "failover");
+  end
   failover_release(c, NBK_PORT_WEST, old_parent, old_port, "failover");
   wait_cycles(12000);
   drain(10000);
   take_flush_markers(c, markers);
-  check(markers.size() == 1, $sformatf("failover: %0d flush markers, expected 1", markers.size()));
+  check(markers.size() == markers_expected,
+        $sformatf("failover: %0d flush markers, expected %0d", markers.size(), markers_expected));
+
+  // North line after the cut: the marker last at XON, nothing at XOFF
+  north_packets_since(cut, after_cut);
+  if (parent_flow == 1)
+    check(after_cut.size() > 0 && after_cut[$].kind == NBK_KIND_CTRL &&
+          after_cut[$].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
+          int'(after_cut[$].bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == NBK_PORT_NORTH &&
+          int'(after_cut[$].bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == NBK_PORT_WEST,
+          $sformatf("failover: the last packet on north after the cut is not the flush marker: %s",
+                    after_cut.size() > 0 ? packet_str(after_cut[$].kind, after_cut[$].bits) : "none"));
+  else
+    check(after_cut.size() == 0,
+          $sformatf("failover: the chip started %0d packets on north at XOFF after the cut, first %s",
+                    after_cut.size(), after_cut.size() > 0 ?
+                    packet_str(after_cut[0].kind, after_cut[0].bits) : "none"));
   check(reports_of(c, NBK_ERR_FAILOVER) == 1,
         $sformatf("failover: FAILOVER reports count %0d events, expected 1",
                   reports_of(c, NBK_ERR_FAILOVER)));
@@ -991,7 +1088,7 @@ task automatic test_failover();
   read_port_counter(old_parent, old_port, NBK_PREG_ABORT, abort_after);
   read_port_counter(old_parent, old_port, NBK_PREG_LOCK_LOSS, far_lock_after);
   read_port_counter(c, NBK_PORT_NORTH, NBK_PREG_LOCK_LOSS, lock_after);
-  $display("failover, saturated: %0d packets started on the dead line, %0d in progress at the cut, %0d hits lost, ABORT +%0d",
+  $display("failover, saturated: %0d packets started on the dead line, %0d cut in progress, %0d hits lost, ABORT +%0d",
            started.size(), in_progress, lost, abort_after - abort_before);
   check(lock_after == lock_before + 1 && far_lock_after == far_lock_before + 1,
         $sformatf("failover, saturated: LOCK_LOSS moved by %0d and %0d, expected 1 at each end",
