@@ -410,16 +410,25 @@ test or a weakness, with its reason.
   testbench's snake builder and left the root with a loop in its parents.
   The builder now keeps no state between passes and the parent walks of
   the route tests are bounded and report an ERROR, except `in_subtree` in
-  the tile tests, which still walks without a bound. The phase of
-  `tile_route_change` with ROUTE writes without hold has not been run on
-  the 4 x 4 tile (`tile_route_change_4x4`). The failover loss check lets
+  the tile tests, which still walks without a bound. The failover loss check lets
   a packet be lost only when an independent receiver on the chip's own
   transmitter saw it still on the dead line at the cut or starting after it,
   and it expects the old parent's `ABORT` to count exactly the packets in
-  progress at its receiver at the cut. A packet that the chip starts on the
-  dead line before either receiver has lost lock is not covered by the
-  specification's count rule, and the test allows it to be lost without a
-  count.
+  progress at its receiver at the cut, except a packet whose bits lost to
+  the cut were zeros anyway and which arrived whole. A packet whose
+  start-of-packet itself is cut is never decoded by the old parent, so it
+  would get no `ABORT`, which the specification's rule does not foresee. No
+  test has produced this case. `tile_cut_one_way` counts a packet as in
+  progress when its first bit arrived before the cut, so a packet that
+  arrives whole despite the cut would fail there. This has not been seen.
+- A flush marker waits for the old parent's XON like any packet. When the
+  line from the old parent has died while the chip held its XOFF, the marker
+  never starts and the controller clears hold by the old parent's
+  `FIFO_LEVEL` (interface specification, Failover). `tile_failover_4x4`
+  (seed 37) now takes that branch, so the arrival of a flush marker after a
+  cut is shown only by `tile_failover` on the 2 x 2 tile. The monitor that
+  works out which state the chip kept fails the test when the state changed
+  within two characters of the cut instead of guessing.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
   one port to be forwarded on, which is all the 2 x 2 loop has. The
   specification does not say how a command over the hop limit with no port
