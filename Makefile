@@ -324,6 +324,7 @@ ci:
 	done; \
 	( $(MAKE) --no-print-directory coverage; code=$$?; \
 	  times > $(BUILD)/ci/coverage.times; exit $$code ) || status=1; \
+	mkdir -p $(BUILD)/cov/test && touch $(BUILD)/cov/test/run.over; \
 	echo "ci: tests and coverage finished in $$((SECONDS - start)) s," \
 	  "$$(scripts/cpu_seconds.sh $(BUILD)/ci/coverage.times) s CPU"; \
 	for step in $(CI_STEPS); do \

@@ -470,8 +470,13 @@ def beside_baseline(directory, tests, baseline, since, limit):
                 baseline[test] = outcome
                 if outcome != "PASS":
                     print(f"mutants: {test} does not pass on the unchanged tree ({outcome})")
-    summary = os.path.join(directory, "summary.txt")
-    over = os.path.exists(summary) and os.path.getmtime(summary) >= since
+    # The run is over when its summary is written, or when make ci marks its
+    # end, which it also does for a run that stopped before its summary
+    over = False
+    for name in ("summary.txt", "run.over"):
+        path = os.path.join(directory, name)
+        if os.path.exists(path) and os.path.getmtime(path) >= since:
+            over = True
     if time.time() - since > limit:
         print(f"mutants: no summary in {directory} after {limit} s")
         over = True
