@@ -181,24 +181,20 @@ test or a weakness, with its reason.
   the 4 x 4 and 2 x 10 tiles and `tile_align` come from chips built with 8
   channels, because alignment does not depend on the channel count. The
   2 x 10 tile is built only by the target runs, with `TILE_TARGETS=1`.
-- CI misses its half-hour aim. `make ci` runs the tests once, on benches
-  built with coverage, beside lint, elab, the proofs and the mutants. A
-  complete `.ci/run` on a fresh clone took 2,735 s on the development
-  machine's 8 cores beside one layout run at the lowest priority, with
-  16,330 s of processor time: the tests and coverage 14,492 s, the 34
-  mutants 1,666 s (527 s of wall clock, their copies built at -O0), the
-  proofs 139 s, lint and elab 33 s. The earlier flow, with flat coverage
-  benches and mutants at -Os, took 3,136 s and 21,450 s. Since then the
-  tile benches keep the testbench's test tasks out of line
-  (`/*verilator no_inline_task*/`), which removed a 40 MB C++ file that was
-  compiled on its own before any tile test could start, and cut the
-  processor time of a coverage tile bench from about 1,060 s to about 700 s.
-  The last complete `.ci/run` on a fresh clone, with that change and the
-  independent channel bench, passed in 3,673 s, but it ran beside five
-  layout runs, a 64-channel synthesis and the gate-level test, at a load of
-  about 19 on the 8 cores, so it does not measure the flow. The flow has
-  not been timed on an idle machine since. Wall-clock limits are stretched
-  fourfold in coverage and mutant runs.
+- CI was timed on this development machine with an empty HOME and a fresh
+  clone (see the results). The run on two cores was pinned to two cores
+  while layout runs used the other six, so it shared the memory system with
+  them. Unit benches are built at -O0 (the channel and timing benches at
+  -O1), the levels that gave the least build plus test processor time in a
+  coverage run measured on a loaded machine. The near-ties (`link_tb`,
+  `builder_design`, `link_design`) may go the other way on an idle one, and
+  -O1 or -Os was not measured for some benches whose tests take under 10 s.
+  A mutant copy is built like a coverage bench and starts once its test has
+  passed in the coverage run beside it, so the compiler cache serves every
+  file the mutation leaves unchanged. The processor time that `make ci`
+  prints counts only processes its recipe waited for, so a simulator killed
+  at a mutant copy's time limit is not counted. Wall-clock limits are
+  stretched fourfold in coverage and mutant runs.
 - The tile benches build the chip once per channel count as a Verilator
   hierarchical block, with every unit checker bound inside, and every tile
   position instantiates it, in the coverage build too. The testbench cannot
