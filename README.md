@@ -125,27 +125,27 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | hold slack before layout, fast / slow corner | not negative | -0.25 ns fast, -0.60 ns slow before repair, only into the SRAM data inputs; +0.002 ns and +0.013 ns after the flow's hold repair (193 and 214 cells) | `make synth` |
 | gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, about 5 minutes | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns (slow / fast and fast / slow) | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
-| layout of the link transmitter (3,099 cells) | the same | passes: setup +0.426 / +1.507 ns, hold +0.164 / +0.344 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
-| layout of the link receiver (4,863 cells) | the same | passes: setup +0.493 / +1.782 ns, hold +0.132 / +0.352 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
+| layout of the link transmitter (3,083 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
+| layout of the link receiver (4,887 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.504 / +1.776 ns, hold +0.124 / +0.357 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
-| layout of the timing unit (13,773 cells) | the same | passes: setup +0.701 / +1.853 ns, hold +0.012 / +0.311 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
+| layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router (21,657 cells) | the same | not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth met setup with +0.10 ns after clock tree synthesis and +0.10 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the router (21,657 cells) | the same | misses, not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth and fifth met setup with +0.10 ns after global routing, and the fifth was stopped after the first pass of detailed routing with 13,107 violations left | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (17,514 cells) | the same | not completed: the first layout missed by -3.04 ns after global routing (`s_head_data` to `s_head_ready` and the pair registers); with the channel heads from flops, the second met setup with +0.39 ns after clock tree synthesis and +0.14 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (34,591 cells) | the same | not completed after two runs: both reached detailed routing with +0.49 ns of setup slack after global routing and were stopped in its first iteration | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (22,898 cells) | the same | not completed: the first layout came to -0.05 ns after global routing (`adc_done` to `run_saturated_event`); with the events through flops, the second met setup with +0.78 ns after clock tree synthesis and +0.77 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| layout of the configuration at 8 channels (36,602 cells) | the same | not completed in its first run: +0.52 ns of setup slack after clock tree synthesis and +0.55 ns after global routing, stopped in the first iteration of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
+| layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
-| mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived (copies built at -O0) | `make mutants` |
-| line and branch coverage of `rtl/`, whole suite | 90% each | 98.8% of lines (1,462 of 1,480), 98.6% of branches (767 of 778) | `make coverage` |
-| test-plan cover points, whole suite | every point reached or excluded with a reason | 66 of 69 reached, 3 excluded with their reasons (`FIFO_OVERFLOW`, `RUN_SATURATED` and the buffer drop run packet, see the known issues) | `make coverage` |
+| mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
+| line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (770 of 780) | `make coverage` (in `.ci/run`) |
+| test-plan cover points, whole suite | every point reached or excluded with a reason | 69 of 69 reached, none excluded | `make coverage` (in `.ci/run`) |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
 | CI on an 8-core machine | under 30 minutes | misses: 2,735 s (46 minutes) for `.ci/run` on a fresh clone beside one layout run, before the tile benches kept their test tasks out of line; the current tree passed in 3,673 s beside five layout runs and a synthesis, which does not measure the flow (see the known issues) | `.ci/run` |
-| time-stamp alignment, 2 x 2 tile | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
+| time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound) | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops (8 channels a chip, unit checkers bound, hierarchical chip) | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), on the design with the report rule; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
