@@ -27,15 +27,17 @@ trigger and probe handling, and the register file with its counters. The
 later work (fine time, delta-coded stamps, two upstream links, waveform
 sampling and triplicated configuration) is not in it.
 
-Release 1.0 is not yet signed off. The hit buffer, the link transmitter and
-receiver, the error collector, the timing unit and the packet builder pass
-layout (`make pnr`). On the current RTL the router, the merge and the
-channel array meet setup after clock tree synthesis and after global
-routing, but their detailed routing has not finished, and neither has that
-of the matcher and the configuration unit. `make ci` passes, with 126 tests
-and every proof, mutant and coverage goal, but it has not been shown to
-finish within its half-hour aim. Each open point is in the known issues
-below.
+Release 1.0 contains the RTL, the interface specification, the design
+notes, the design review, the testbench with its reference model and
+bus-functional models, the proofs, the route protocol models and the flow
+scripts. `make ci` passes on it with 133 tests, every proof, 34 of 34
+mutants killed and every cover point of the test plan reached. Its layout
+sign-off is not complete. The hit buffer, the link transmitter and
+receiver, the error collector, the timing unit, the packet builder and
+LAYOUT_MORE pass `make pnr-unit`, and the router, the matcher and the
+configuration unit did not finish detailed routing within the runs made
+for the release. Each of these misses and every other open point is in the
+known issues below.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/design.rst`, the review of the plan is `doc/design_review.rst` and the
@@ -120,8 +122,8 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels | reported | 409,133 (6.14 mm² with both SRAM macros); per unit: channel array 180,849, configuration 73,605 (register file 71,077, command pipeline 2,528), merge 53,543, matcher 34,515, router 21,509, link receivers 13,292 and transmitters 8,453 (four each), timing 10,124, packet builder 6,693, hit buffer 3,943, error collector 2,587 | `make synth` |
-| setup slack at 64 MHz before layout, slow / fast corner | not negative | +7.58 ns slow, +10.62 ns fast (worst path from the SRAM read data into the hit buffer's output queue) | `make synth` |
+| cells of the chip at 64 channels | reported | 412,360 (6.15 mm² with both SRAM macros); per unit: channel array 183,822, configuration 73,692 (register file 71,164, command pipeline 2,528), merge 53,543, matcher 34,515, router 21,639, link receivers 13,333 and transmitters 8,453 (four each), timing 10,120, packet builder 6,693, hit buffer 3,943, error collector 2,587, top-level glue 20 | `make synth` |
+| setup slack at 64 MHz before layout, slow / fast corner | not negative | +7.58 ns slow, +10.56 ns fast (worst path from the SRAM read data into the hit buffer's output queue) | `make synth` |
 | hold slack before layout, fast / slow corner | not negative | -0.25 ns fast, -0.60 ns slow before repair, only into the SRAM data inputs; +0.002 ns and +0.013 ns after the flow's hold repair (193 and 214 cells) | `make synth` |
 | gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, about 5 minutes | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns (slow / fast and fast / slow) | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
@@ -131,7 +133,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (21,657 cells) | the same | misses, not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth and fifth met setup with +0.10 ns after global routing, and the fifth was stopped after the first pass of detailed routing with 13,107 violations left | `make pnr-unit PNR_UNIT=nbk_router` |
-| layout of the merge at 16 channels (17,514 cells) | the same | not completed: the first layout missed by -3.04 ns after global routing (`s_head_data` to `s_head_ready` and the pair registers); with the channel heads from flops, the second met setup with +0.39 ns after clock tree synthesis and +0.14 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_merge` |
+| layout of the merge at 16 channels (17,514 cells after synthesis, 23,901 placed) | the same | misses by 0.015 ns of hold: the third layout routed every net with 0 DRC violations and met setup (+0.861 ns slow, +1.923 ns fast), but hold at the fast corner is -0.015 ns from flops straight to the outputs `m_rec_data` and `low_water_epoch` against the port budget's 0.5 ns (+0.343 ns at the slow corner). The first layout missed setup by -3.04 ns after global routing, the second was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (22,898 cells) | the same | not completed: the first layout came to -0.05 ns after global routing (`adc_done` to `run_saturated_event`); with the events through flops, the second met setup with +0.78 ns after clock tree synthesis and +0.77 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
