@@ -494,53 +494,37 @@ test or a weakness, with its reason.
   runs.
 - The chip at 64 channels is far past 40,000 cells, so `make pnr` lays it
   out unit by unit. The channel array, the merge and the configuration unit
-  take `NUM_CHANNELS` and are laid out at 8, 16 and 8 channels (180,849,
-  53,543 and 73,605 cells at 64). The matcher (34,515 cells) and every other
-  unit are laid out at full size. The hit buffer, the link transmitter, the
-  link receiver, the error collector, the timing unit and the packet
-  builder have passed; the first four were timed against the final
-  constraints after a layout made with earlier settle times. The six large
+  take `NUM_CHANNELS` and are laid out at 8, 16 and 8 channels (183,822,
+  53,543 and 73,692 cells at 64), the size at which each stays near or under
+  40,000 cells while keeping its per-channel structure and a merge tree of
+  four levels. The matcher (34,515 cells) and every other unit are laid out
+  at full size. The hit buffer, the link transmitter, the link receiver, the
+  error collector, the timing unit and the packet builder have passed. The
+  link units and the timing unit were laid out on the release RTL. The hit
+  buffer and the error collector were timed against the final constraints
+  after a layout made with earlier settle times. The six large
   units without macros place their pins on all four edges, at a placement
   density of 0.48, with half of each routing layer held back in global
   routing, because the timing unit's first layout ended in 9,107 local
   Metal2 violations with the upper layers almost empty.
-- The router missed in three layouts, last by -0.50 ns after global routing
-  on a path from `chip_id` through the flush and report CRCs to `m_tx_data`.
-  Its flush markers and FAILOVER reports now take the chip ID from a
-  register, and its fourth layout met setup after clock tree synthesis
-  (+0.10 ns) and after global routing (+0.10 ns). It was stopped in detailed
-  routing, so its DRC and final timing are not known.
-- The merge at 16 channels missed by 3.04 ns after global routing, on paths
-  from the channel FIFO heads to `s_head_ready` and the pair registers,
-  because the heads left the channel through the FIFO's read mux and had to
-  be budgeted at 8.5 ns. The channel now holds its oldest entry in a head
-  register, so the heads arrive from flops, and the merge's second layout
-  met setup after clock tree synthesis (+0.39 ns) and after global routing
-  (+0.14 ns). It was stopped in detailed routing, so its DRC and final
-  timing are not known.
-- The channel array's first layout on the current constraints came to -0.05
-  ns after global routing, from `adc_done` through the channel to
-  `run_saturated_event`. Its counter events now leave through flops, and the
-  second layout met setup after clock tree synthesis (+0.78 ns) and after
-  global routing (+0.77 ns). It was stopped in detailed routing, so its DRC
-  and final timing are not known.
-- The matcher's layouts reached detailed routing twice with +0.49 ns of
-  setup slack after global routing, and the configuration unit's first
-  layout at 8 channels reached it with +0.55 ns (+0.52 ns after clock tree
-  synthesis). Neither finished detailed routing: both runs were stopped
-  after about an hour in its first iteration, to leave the machine to the
-  router, merge and channel array layouts, which did not finish detailed
-  routing either. The configuration was laid out with
-  the channel counter events budgeted at 8.5 ns, later than they now
-  arrive. Whether these two units route without DRC violations and meet
+- The router, the matcher and the configuration unit miss layout: none
+  finished detailed routing. The router's fifth layout met setup after
+  global routing (+0.10 ns) and was stopped after the first pass of
+  detailed routing with 13,107 violations left. The matcher's third layout
+  (+0.49 ns after global routing) and the configuration unit's second at 8
+  channels (+0.68 ns) were stopped in their first pass. They ran at two
+  threads each, beside each other and the test work of the release, and
+  were stopped after about two hours to leave the machine to the other
+  units. Whether these three units route without DRC violations and meet
   timing after routing is not known.
-- A command queued directly behind a `ROUTE` write is still dispatched with
-  the upstream port from before the write, because the route change takes
-  effect about four cycles after the write. The bootstrap always puts
-  another command between the two, and no test places them back to back.
-- The router closes its upstream input for one cycle when a soft link
-  reset starts on the port whose data FIFO holds the grant. Only the
-  `router_reset` proof checks this; no simulation test reaches it.
+- The merge at 16 channels misses by 0.015 ns of hold. Its third layout
+  routed every net without a DRC violation and met setup at both corners,
+  but at the fast corner four flops that drive the outputs `m_rec_data` and
+  `low_water_epoch` directly hold their value 0.485 ns after the edge, short
+  of the 0.5 ns that the port budget gives the receiving unit. The flow's
+  hold repair did not reach these output paths.
+- The channel array was laid out again after its `RUN_SATURATED` change
+  (one flop a channel). CHANNEL_ARRAY_LAYOUT
 - A unit laid out alone sees its neighbours only through its port budget.
   Each signal between units settles at a time set by how many units it has
   passed through logic since it left a flop (3.0, 8.5, 11.0 and 12.0 ns for
@@ -551,8 +535,14 @@ test or a weakness, with its reason.
   depth 2 although its logic gives depth 1, which the check allows because
   the channel's pop logic behind it ends in flops. The longest chain crosses
   three units (the timing unit's `m_probe_valid` through the link
-  transmitter and the router back into the transmitter), and the top-level
-  gates on `port_rst` and `port_up` belong to no unit's budget.
+  transmitter and the router back into the transmitter). A gate of
+  top-level glue counts as one more unit, so the port resets into the link
+  units and `port_up` into the timing unit are budgeted at depth 1, and the
+  transmitters' `s_reply_ready`, `s_sync_ready` and `s_trig_ready`, which
+  read the port reset, at depth 2. The link units and the timing unit were
+  laid out again against these budgets and pass. The hit buffer, the error
+  collector and the packet builder keep their earlier layouts, whose
+  budgets did not change.
 - `make gl-sim` sends one single-sample hit on one channel through the
   synthesis netlist with zero delays (`-gno-specify`). Sync, triggers,
   probes, failover, forwarding and multi-sample hits are not run at gate
