@@ -3,7 +3,8 @@ Test plan
 
 The chip is checked by self-checking testbenches at two levels. A unit bench
 drives one unit against models of its neighbours. The tile benches join
-2 x 2 or 4 x 4 chips by link models under one controller and compare
+one chip, 2 x 2 or 4 x 4 chips by link models under one controller (see
+`Tile benches`_) and compare
 everything that reaches the controller with the tile reference model. Line
 and branch coverage show which RTL the tests execute, but not that a test
 reached a given feature or corner case, so we also keep the functional cover

@@ -1,4 +1,4 @@
-# Full hit buffer, buffer runs and stale epochs, on the 2 x 2 tile
+# Full hit buffer, buffer runs and stale epochs, on a single 64-channel chip (tile_1x1)
 
 TESTS += tile_buffer_full
 TEST_tile_buffer_full_BENCH := tile_1x1

@@ -1,4 +1,4 @@
-# Tile tests of readout modes, trigger sources, channel FIFOs and counters, on the 2 x 2 tile
+# Tile tests of readout modes, trigger sources, channel FIFOs and counters, on tile_1x1 and tile_2x2_8
 
 TESTS += tile_modes_stream
 TEST_tile_modes_stream_BENCH := tile_1x1

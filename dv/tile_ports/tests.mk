@@ -1,4 +1,4 @@
-# Port test modes and error counters under injected bit flips, on the 2 x 2 tile
+# Port test modes and error counters under injected bit flips, on the 2 x 2 tile with 8 channels a chip
 
 TESTS += tile_ports_prbs
 TEST_tile_ports_prbs_BENCH := tile_2x2_8

@@ -1,4 +1,4 @@
-# Chip reset and soft link reset of one port in mid-traffic, on the 2 x 2 tile
+# Chip reset and soft link reset of one port in mid-traffic, on the 2 x 2 tile with 8 channels a chip
 
 TESTS += tile_resets_chip
 TEST_tile_resets_chip_BENCH := tile_2x2_8

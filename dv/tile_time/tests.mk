@@ -1,4 +1,4 @@
-# Tile time tests: counter wrap, time markers and SYNC_BASE, on the 2 x 2 tile
+# Tile time tests: counter wrap, time markers and SYNC_BASE, on a single 64-channel chip (tile_1x1)
 
 TESTS += tile_time_wrap
 TEST_tile_time_wrap_BENCH := tile_1x1
