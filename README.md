@@ -125,7 +125,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | cells of the chip at 64 channels | reported | 412,360 (6.15 mm² with both SRAM macros); per unit: channel array 183,822, configuration 73,692 (register file 71,164, command pipeline 2,528), merge 53,543, matcher 34,515, router 21,639, link receivers 13,333 and transmitters 8,453 (four each), timing 10,120, packet builder 6,693, hit buffer 3,943, error collector 2,587, top-level glue 20 | `make synth` |
 | setup slack at 64 MHz before layout, slow / fast corner | not negative | +7.58 ns slow, +10.56 ns fast (worst path from the SRAM read data into the hit buffer's output queue) | `make synth` |
 | hold slack before layout, fast / slow corner | not negative | -0.25 ns fast, -0.60 ns slow before repair, only into the SRAM data inputs; +0.002 ns and +0.013 ns after the flow's hold repair (193 and 214 cells) | `make synth` |
-| gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, about 5 minutes | `make gl-sim` |
+| gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes on the release RTL; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, simulation 144 s | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns (slow / fast and fast / slow) | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
 | layout of the link receiver (4,887 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.504 / +1.776 ns, hold +0.124 / +0.357 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
@@ -150,7 +150,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound) | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops (8 channels a chip, unit checkers bound, hierarchical chip) | `make align-target` |
-| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), on the design with the report rule; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
+| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), on the release RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs (ten seeds at both places) lose nothing: 1,800 of 1,800 hits tagged and a summary count of 1,800 in each | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source | passes, counters unmoved | `tile_route_change_4x4` (`make route-target`) |
 | failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes | `tile_failover_4x4` (`make route-target`) |
@@ -219,11 +219,18 @@ test or a weakness, with its reason.
   before the first edge, because the chip resets only when `rst_n` falls,
   and the front-end model reads `adc_start` only from the first edge after
   that fall. This changed every tile test's random stimulus for a given
-  seed. The target runs of the results table (alignment, throughput, burst
-  and route) ran before this change and were not rerun, nor after the
+  seed. On the release RTL and testbench, `make throughput-target`,
+  `tile_route_change_4x4`, `tile_failover_4x4` and TARGETS_RERUN were run
+  again and pass. The 50-draw alignment runs on the 4 x 4 and 2 x 10 tiles,
+  `tile_repick_relock_4x4`, `tile_long_route` and the other 18 burst runs
+  were not: an alignment run had reached draw 6 of 50 after about half an
+  hour beside the layout runs and was stopped to leave the machine to them.
+  Those figures come from the design before the bench change above, the
   channel head register, the channel events through flops, the router's
-  chip ID register and its dispatch wait after a register write, which
-  `make test` covers only on the 2 x 2 and 4 x 4 tiles of CI.
+  chip ID register, its dispatch wait after a register write and the
+  channel's one `RUN_SATURATED` event per run. `make test` checks
+  alignment on the release RTL with five draws on the 2 x 2 tile and three
+  on the 4 x 4 tile.
 - The throughput test drains only the root chip and the deepest chip,
   whose buffer runs are checked by position and count against the model
   and add up exactly to `BUF_DROPS` and the BUFFER_DROP reports. The other
