@@ -9,9 +9,6 @@ TESTS += tile_link_bfm
 TEST_tile_link_bfm_BENCH := tile_link_bfm
 TEST_tile_link_bfm_ARGS := +seed=1 +timeout=400000
 
-BENCHES += tile_2x2
-BENCH_tile_2x2_F := dv/tile/tile.f
-BENCH_tile_2x2_TOP := nbk_tile_tb
 # The chip is a hierarchical block (tile_hier.vlt): Verilator builds it once
 # for each NUM_CHANNELS as a library, with the unit checkers of
 # chip_checkers.f bound inside, and every tile position instantiates that
@@ -45,10 +42,16 @@ TILE_MAIN := dv/tile/nbk_tile_main.cpp
 # select pins of channels 8 to 63, but they never run on these benches
 TILE_REDUCED_FLAGS := -Wno-SELRANGE
 
-BENCH_tile_2x2_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=2
-BENCH_tile_2x2_OPT := -O1
-BENCH_tile_2x2_MK := dv/tile/tile_build.mk
-BENCH_tile_2x2_MAIN := $(TILE_MAIN)
+# A tile bench: name, then its size and channel flags
+define TILE_BENCH
+BENCHES += $(1)
+BENCH_$(1)_F := dv/tile/tile.f
+BENCH_$(1)_TOP := nbk_tile_tb
+BENCH_$(1)_FLAGS := $(TILE_FLAGS) $(2)
+BENCH_$(1)_OPT := -O1
+BENCH_$(1)_MK := dv/tile/tile_build.mk
+BENCH_$(1)_MAIN := $(TILE_MAIN)
+endef
 
 # Most tile tests run on the 2 x 2 tile with 8 channels a chip, because their
 # subject does not depend on the channel count and a small chip simulates
@@ -57,24 +60,11 @@ BENCH_tile_2x2_MAIN := $(TILE_MAIN)
 # 64-channel chip. The 2 x 2 tile of 64-channel chips is kept for the burst
 # target, tile_route_change and tile_failover. At 8 channels the route
 # change's phase without hold found the old line idle at both moves. The
-# failover test's ROUTE read-back after its return to the mended line took a
-# second execution of the releasing write as its reply, and the real reply
-# then came as an unexpected one.
-BENCHES += tile_2x2_8
-BENCH_tile_2x2_8_F := dv/tile/tile.f
-BENCH_tile_2x2_8_TOP := nbk_tile_tb
-BENCH_tile_2x2_8_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=2 -GNCH=8 $(TILE_REDUCED_FLAGS)
-BENCH_tile_2x2_8_OPT := -O1
-BENCH_tile_2x2_8_MK := dv/tile/tile_build.mk
-BENCH_tile_2x2_8_MAIN := $(TILE_MAIN)
-
-BENCHES += tile_1x1
-BENCH_tile_1x1_F := dv/tile/tile.f
-BENCH_tile_1x1_TOP := nbk_tile_tb
-BENCH_tile_1x1_FLAGS := $(TILE_FLAGS) -GROWS=1 -GCOLS=1
-BENCH_tile_1x1_OPT := -O1
-BENCH_tile_1x1_MK := dv/tile/tile_build.mk
-BENCH_tile_1x1_MAIN := $(TILE_MAIN)
+# failover test failed at 8 channels under the earlier route change order,
+# where its releasing write ran twice, and has not been moved since.
+$(eval $(call TILE_BENCH,tile_2x2,-GROWS=2 -GCOLS=2))
+$(eval $(call TILE_BENCH,tile_2x2_8,-GROWS=2 -GCOLS=2 -GNCH=8 $(TILE_REDUCED_FLAGS)))
+$(eval $(call TILE_BENCH,tile_1x1,-GROWS=1 -GCOLS=1))
 
 TESTS += tile_bootstrap_regs
 TEST_tile_bootstrap_regs_BENCH := tile_1x1
@@ -109,21 +99,8 @@ TEST_tile_link_reset_BENCH := tile_2x2_8
 TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
 
 # Alignment target: 50 draws on a 4x4 tile and on a 2x10 tile
-BENCHES += tile_4x4
-BENCH_tile_4x4_F := dv/tile/tile.f
-BENCH_tile_4x4_TOP := nbk_tile_tb
-BENCH_tile_4x4_FLAGS := $(TILE_FLAGS) -GROWS=4 -GCOLS=4 -GNCH=8 $(TILE_REDUCED_FLAGS)
-BENCH_tile_4x4_OPT := -O1
-BENCH_tile_4x4_MK := dv/tile/tile_build.mk
-BENCH_tile_4x4_MAIN := $(TILE_MAIN)
-
-BENCHES += tile_2x10
-BENCH_tile_2x10_F := dv/tile/tile.f
-BENCH_tile_2x10_TOP := nbk_tile_tb
-BENCH_tile_2x10_FLAGS := $(TILE_FLAGS) -GROWS=2 -GCOLS=10 -GNCH=8 $(TILE_REDUCED_FLAGS)
-BENCH_tile_2x10_OPT := -O1
-BENCH_tile_2x10_MK := dv/tile/tile_build.mk
-BENCH_tile_2x10_MAIN := $(TILE_MAIN)
+$(eval $(call TILE_BENCH,tile_4x4,-GROWS=4 -GCOLS=4 -GNCH=8 $(TILE_REDUCED_FLAGS)))
+$(eval $(call TILE_BENCH,tile_2x10,-GROWS=2 -GCOLS=10 -GNCH=8 $(TILE_REDUCED_FLAGS)))
 
 # Three draws on the 4 x 4 tile in every run. The 2 x 10 tile and the 50-draw
 # target runs are registered only with TILE_TARGETS=1 and run by align-target
