@@ -146,7 +146,8 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
-| CI on an 8-core machine | under 30 minutes | misses: 2,735 s (46 minutes) for `.ci/run` on a fresh clone beside one layout run, before the tile benches kept their test tasks out of line; the current tree passed in 3,673 s beside five layout runs and a synthesis, which does not measure the flow (see the known issues) | `.ci/run` |
+| CI on an 8-core machine | under 30 minutes | 741 s (12.4 minutes) on a fresh clone with an empty HOME, the layout runs paused; 5,725 s of processor time; 133 passed, 0 failed | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time; 133 passed, 0 failed, coverage and mutants as above | `.ci/run` |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound), before the release RTL; on the release RTL three draws (`tile_align_4x4` in `make test`) gave 0 ticks on all 16 chips | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops (8 channels a chip, unit checkers bound, hierarchical chip), before the release RTL; on the release RTL three draws (`tile_align_2x10`) gave 0 ticks on all 20 chips | `make align-target` |
