@@ -34,7 +34,9 @@ scripts. `make ci` passes on it with 133 tests, every proof, 34 of 34
 mutants killed and every cover point of the test plan reached. Its layout
 sign-off is not complete. The hit buffer, the link transmitter and
 receiver, the error collector, the timing unit, the packet builder and
-LAYOUT_MORE pass `make pnr-unit`, and the router, the matcher and the
+the channel array at 8 channels pass `make pnr-unit`. The merge at 16
+channels is routed without DRC violations and meets setup but misses hold
+by 0.015 ns on two outputs, and the router, the matcher and the
 configuration unit did not finish detailed routing within the runs made
 for the release. Each of these misses and every other open point is in the
 known issues below.
@@ -135,7 +137,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the router (21,657 cells) | the same | misses, not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth and fifth met setup with +0.10 ns after global routing, and the fifth was stopped after the first pass of detailed routing with 13,107 violations left | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (17,514 cells after synthesis, 23,901 placed) | the same | misses by 0.015 ns of hold: the third layout routed every net with 0 DRC violations and met setup (+0.861 ns slow, +1.923 ns fast), but hold at the fast corner is -0.015 ns from flops straight to the outputs `m_rec_data` and `low_water_epoch` against the port budget's 0.5 ns (+0.343 ns at the slow corner). The first layout missed setup by -3.04 ns after global routing, the second was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
-| layout of the channel array at 8 channels (22,898 cells) | the same | not completed: the first layout came to -0.05 ns after global routing (`adc_done` to `run_saturated_event`); with the events through flops, the second met setup with +0.78 ns after clock tree synthesis and +0.77 ns after global routing and was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
@@ -534,7 +536,8 @@ test or a weakness, with its reason.
   of the 0.5 ns that the port budget gives the receiving unit. The flow's
   hold repair did not reach these output paths.
 - The channel array was laid out again after its `RUN_SATURATED` change
-  (one flop a channel). CHANNEL_ARRAY_LAYOUT
+  (one flop a channel) and passes at 8 channels. Its worst hold slack at the
+  fast corner is +0.012 ns, on paths from flops straight to its outputs.
 - A unit laid out alone sees its neighbours only through its port budget.
   Each signal between units settles at a time set by how many units it has
   passed through logic since it left a flop (3.0, 8.5, 11.0 and 12.0 ns for
