@@ -10,6 +10,7 @@ module nbk_kgroup_extract (
     input  wire        clk,
     input  wire        rst,
     input  wire        enable,
+    input  wire        locked,
     input  wire        s_char_valid,
     input  wire        s_char_k,
     input  wire [ 7:0] s_char_data,
@@ -163,6 +164,12 @@ module nbk_kgroup_extract (
         kg_drift_reg   <= s_char_drift;
       end else if (take && free_char && (is_xon || is_xoff)) begin
         far_xoff_reg <= is_xoff;
+      end
+
+      // An unlocked line can no longer refresh the far-end state, so it
+      // returns to XON rather than stranding the transmitter behind a stale XOFF
+      if (!locked) begin
+        far_xoff_reg <= 1'b0;
       end
     end
   end

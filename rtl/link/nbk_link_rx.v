@@ -170,6 +170,7 @@ module nbk_link_rx (
       .clk              (clk),
       .rst              (rst),
       .enable           (locked && normal_mode),
+      .locked           (locked),
       .s_char_valid     (dec_valid),
       .s_char_k         (dec_k),
       .s_char_data      (dec_data),
