@@ -106,3 +106,24 @@ export FASTROUTE_TCL =
 export ROUTING_LAYER_ADJUSTMENT = 0.5
 export PLACE_DENSITY = 0.48
 endif
+
+# Units with many ports
+# The router, the matcher and the configuration unit did not finish detailed
+# routing at the settings above, with most violations at the pins. They get a
+# larger core, a lower placement density and pins on both layer pairs, so that
+# the pin rows are spread and reachable from above.
+NBK_PORT_HEAVY_UNITS = nbk_router nbk_matcher nbk_config
+ifneq ($(filter $(NBK_TOP),$(NBK_PORT_HEAVY_UNITS)),)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.38
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+endif
+
+# Merge outputs
+# Flops of the merge drive m_rec_data and low_water_epoch straight to the
+# ports, and the routed layout ended 0.015 ns short of the hold budget there
+# with the common margin, so the merge's hold repair aims higher.
+ifeq ($(NBK_TOP),nbk_merge)
+export HOLD_SLACK_MARGIN = 0.35
+endif
