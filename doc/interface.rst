@@ -401,12 +401,17 @@ after a test mode of 127 characters or more a XON or XOFF character is the
 first character sent in normal mode.
 
 A field group carrying the state does not cancel a due XON or XOFF
-character. The far-end state starts as XON after reset and changes only
-while the receiver is locked.
+character.
 
 A XON or XOFF character, or the flow-control bit of a field group whose CRC
 is good, sets the far-end state used by the transmitter from the cycle after
-it is decoded.
+it is decoded. The far-end state is XON after reset and in every cycle after
+a cycle in which the receiver is not locked, so it returns to XON in the
+cycle after the receiver loses lock or enters a soft link reset, and stays
+XON until the first XON, XOFF or good field group after the receiver locks
+again. A line that has lost lock can no longer refresh the state, and an
+XOFF kept from before would stop the transmitter for good, for example
+toward a child whose line to us has been cut (see `One-way link cut`_).
 
 **Round-trip budget.** Let the far end start packet *p* (the one that makes
 our occupancy 6) at its commit edge *c*. Our receiver decodes its
@@ -425,6 +430,27 @@ slot 7. Slot 8 remains free, so the FIFO never overflows.
 
 **Refresh budget.** On a saturated upstream link the flow-control refresh
 adds one character per 128, 0.78% of the characters.
+
+**Cost of the return to XON.** While our receiver is not locked, and after it
+locks again until the far end's state reaches us, our transmitter starts
+packets without knowing whether the far end has room. After a relock that is
+at most two packets, because the far end sends its state again for our first
+start-of-packet while it is at XOFF, and the round trip above is under two
+packet times. Each port sends few packets in this state:
+
+* on the upstream port, only the flush marker of a failover (see
+  `Failover`_), which finds the eighth slot of the parent's data FIFO free,
+  because the chip starts no other packet there after the parent's XOFF;
+* on a downstream port, the commands that the chip forwards to the child.
+
+A packet that finds the far end's queue full is dropped there and counted in
+the far end's ``FIFO_OVERFLOW`` of that port, which also raises class
+``FIFO_OVERFLOW`` (see `Queues`_). Only a command queue can overflow this
+way in practice. Its four slots hold two commands above the XOFF level, and
+it fills only while its head waits for a downstream transmitter of the
+child, that is for a port in a test mode or at the far end's XOFF. A
+command lost this way gets no reply. What the controller does about it after
+a cut is given in `One-way link cut`_.
 
 Lock
 ~~~~
@@ -1260,11 +1286,11 @@ or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
 this port as zero. The second way is safe because a start-of-packet on the
 old line is decoded within 65 cycles of its commit, while the report needs at
 least 360 cycles for its first hop. The marker starts only at the far end's
-XON, like any other packet. When the line from the old parent has died, the
-chip keeps the last flow-control state it took from that parent (see `Flow
-control`_). If that state was XOFF, for example because a burst through the
-chip had filled the parent's data FIFO for this port just before the cut,
-the marker never starts and only the second way clears hold. A flush marker
+XON, like any other packet. After a failover by loss of lock the
+far-end state of the old port is XON (see `Flow control`_), so the marker
+starts as soon as the old line is free, whatever state the parent sent last.
+If the parent's data FIFO for this port was at its XOFF level, the marker
+takes its eighth slot. A flush marker
 that has not started when a ``ROUTE`` write clears hold is dropped, and the
 controller discards a late flush marker of a failover whose hold it has
 already cleared (its port fields identify it).
@@ -1354,15 +1380,42 @@ the releasing write, which must wait for step 2. If the releasing write of
 step 3 gets no reply, the line toward *C* is dead too, and *C*'s
 ``FAILOVER`` report starts the procedure of `Failover`_ instead.
 
-The recovery needs *P* to send *C* the two commands. *P* keeps the last
-flow-control state it took from *C*, because that state changes only while
-the receiver is locked (see `Flow control`_). If it was XOFF, which on an
-upstream port needs two or more commands in *C*'s command queue at the cut,
-*P* starts no packet toward *C* again. Commands pile up in *C* only while
-they wait for its downstream transmitters, for example in a long burst of
-commands for the chips below *C*, or behind a downstream port in a test mode,
-where packets wait. To avoid it, the controller sends the commands for the
-chips below *C* one at a time, each after the previous reply.
+The recovery needs *P* to send *C* the two writes. *P*'s far-end state
+toward *C* returns to XON when *P*'s receiver loses lock (see `Flow
+control`_), so *P* keeps forwarding commands to *C*, even if *C* had sent
+XOFF because commands had piled up in its command queue. From the cut until
+*P* loses lock, *P* keeps the state it had and can hold commands back, for
+at most the lock window.
+
+The cost is that *C*'s command queue of its old upstream port is no longer
+protected by flow control. Commands pile up there only while its head waits
+for a downstream transmitter of *C*, for example behind a downstream port in
+a test mode, which ends by itself after ``PORT_TEST_TIME``. The queue holds
+four commands. A command that arrives when it is full is dropped and counted
+in *C*'s ``FIFO_OVERFLOW`` of that port, and the command gets no reply. *C*
+also raises class ``FIFO_OVERFLOW``, whose report leaves on *C*'s upstream
+port, so a report raised before step 3 is lost on the dead line and only the
+counter keeps the total.
+
+So if the releasing write of step 3 gets no reply while no ``FAILOVER``
+report of *C* arrives, the controller sends it again once it has waited
+longer than any command can wait in *C*'s queue (for a downstream port in a
+test mode, ``PORT_TEST_TIME`` plus one command time per command ahead of it).
+A second releasing write does no harm. If the first one was executed, the
+second finds ``CMD_ENABLE`` moved to the new port and is dropped, or, if it
+was already in the queue, it writes the same mask again and replies on the
+new port. A lost hold write costs only the packets *C* sends into the dead
+line until the releasing write, and they are counted as below.
+
+After step 4 the controller reads *C*'s ``FIFO_OVERFLOW`` of the old
+upstream port. The rise since the cut is the number of commands lost at the
+full queue, and the controller sends again every command of the recovery
+period that has no reply. For example, with three commands for the chips
+below *C* waiting in the queue behind a port in PRBS mode at the cut, the
+hold write takes the fourth slot, the releasing write is dropped and
+``FIFO_OVERFLOW`` rises by 1. When the test mode has ended and the queue has
+drained, the second releasing write is executed and its reply arrives on the
+new port.
 
 **Counting the loss.** *C* counts every packet it commits on the dead line
 in ``PKT_OUT`` of its old upstream port, and *P*'s ``PKT_IN`` of its port
