@@ -115,13 +115,20 @@ TEST_tile_align_2x10_BENCH := tile_2x10
 TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +hops=10 +timeout=2000000
 TEST_tile_align_2x10_TIMEOUT := 1200
 
-TESTS += tile_align_4x4_target
-TEST_tile_align_4x4_target_BENCH := tile_4x4
-TEST_tile_align_4x4_target_ARGS := +seed=11 +test=tile_align +draws=50 +hops=6 +timeout=10000000
-TEST_tile_align_4x4_target_TIMEOUT := 7200
+# Each tile's 50 draws run as five runs of ten, each with its own seed, so
+# they can take five cores
+define ALIGN_4X4_PART
+TESTS += tile_align_4x4_target_$(1)
+TEST_tile_align_4x4_target_$(1)_BENCH := tile_4x4
+TEST_tile_align_4x4_target_$(1)_ARGS := +seed=$(2) +test=tile_align +draws=10 +hops=6 +timeout=3000000
+TEST_tile_align_4x4_target_$(1)_TIMEOUT := 7200
+endef
+$(eval $(call ALIGN_4X4_PART,1,11))
+$(eval $(call ALIGN_4X4_PART,2,41))
+$(eval $(call ALIGN_4X4_PART,3,42))
+$(eval $(call ALIGN_4X4_PART,4,43))
+$(eval $(call ALIGN_4X4_PART,5,44))
 
-# The 2 x 10 tile's 50 draws run as five runs of ten, each with its own seed,
-# so they can take five cores
 define ALIGN_2X10_PART
 TESTS += tile_align_2x10_target_$(1)
 TEST_tile_align_2x10_target_$(1)_BENCH := tile_2x10
@@ -137,7 +144,7 @@ endif
 
 # Both 50-draw runs to the end, then the figures of each tile from its log.
 # A run without its summary line fails.
-ALIGN_TARGET_TESTS := tile_align_4x4_target $(foreach part,1 2 3 4 5,tile_align_2x10_target_$(part))
+ALIGN_TARGET_TESTS := $(foreach tile,4x4 2x10,$(foreach part,1 2 3 4 5,tile_align_$(tile)_target_$(part)))
 
 .PHONY: align-target
 align-target:
