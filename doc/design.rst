@@ -174,6 +174,63 @@ saturate then sends one BUFFER_DROP and one RUN_SATURATED report per 32 of its
 own event packets, 2 of every 34 packets. With the hold-off in cycles alone,
 which is shorter than one of its packet slots, reports took nearly all of them.
 
+Fine-time sampler
+-----------------
+
+With fine time on we stamp a hit to a quarter tick by sampling ``disc`` on
+four phases of the clock. The analog half's DLL gives us ``clk`` delayed by
+1/4, 2/4 and 3/4 of a period on ``clk_phase``, and ``clk`` itself is phase 0.
+Each channel gets an ``nbk_fine_sampler`` inside its own boundary. For
+phases 1 to 3 it has a sampling flop on that phase, a resolving flop on the
+same phase that takes the sample a period later, and a crossing flop on
+``clk``. Phase 0 is the two-flop synchronizer we already had. Every sampling
+flop therefore gets a full period to settle, as before.
+
+::
+
+    edge      n           n+1         n+2
+    phase 1   |  S        |  R        C
+    phase 2   |     S     |     R     C
+    phase 3   |        S  |        R  C
+    phase 0   |           S           R
+
+    S sampling flop, R resolving flop, C crossing flop on clk
+
+The samples of window *n* are taken at *nT + T/4*, *nT + T/2*, *nT + 3T/4*
+and *(n + 1)T*. The resolving flops pass them on one period later, and at
+edge *n + 2* the crossing flops take phases 1 to 3 into the ``clk`` domain,
+beside the resolved phase-0 sample. So in cycle *n + 2* the channel holds
+the whole window of cycle *n*, together with the phase-0 sample at *nT* that
+it kept from the cycle before. That is the cycle in which the old
+synchronizer delivered the edge, so nothing downstream of the sampler moves
+by a cycle. The shortest crossing is from phase 3, which leaves a quarter
+period (3.906 ns). The phases are declared as clocks shifted by *p*/4, so
+STA times these paths like any others and we cut none of them.
+
+The decode is small. The edge comes from phase 0 alone, exactly as before
+(low at *nT*, high at *(n + 1)T*), and *q* is a priority encoder that finds
+the first high sample of the four. We keep the edge on phase 0 on purpose.
+If we looked for the edge across the whole window, a phase stuck high would
+turn every low window into a rising edge and fire phantom hits every cycle.
+This way a bad phase can only give a wrong *q*. Because ``disc`` stays high
+for at least two cycles, a low sample after a high one can only be a sample
+that hit the edge itself, so we take the first high sample and ignore the
+rest.
+For example, an edge 5 ns into cycle *n* gives the samples 0, 1, 1, 1, so
+*q* = 1 and the hit's time is ``t(n)`` + 1/4.
+
+While fine time is not in force the decode forces *q* to 0 and never looks
+at the phase flops, so ``clk_phase`` can do anything. The phase flops have
+no reset. A phase that is not running could not take one anyway, and the
+first window decoded with fine time is sampled after the sync load that puts
+it in force, so a running phase has filled its flops by then.
+
+How evenly the phases reach each channel sets the bin widths. The layout
+budget for the spread of the four phases' arrival times at one channel's
+sampling flops, after the ideal *p*/4 shifts are taken off, is 390 ps at
+both corners. What is left, the DLL's own error included, software measures
+with the code-density counters.
+
 Timing
 ------
 

@@ -388,3 +388,73 @@ README lists it.
        out of reset, in epoch 0, which the specification now states.
      - ``tile_markers_reset``, only with ``TILE_TARGETS=1`` (about 16.8
        million cycles).
+
+Fine time
+---------
+
+The fine-time plan was reviewed independently before its RTL was written,
+against the requirements, the plan and the existing formats of the
+specification. Rows F1 to F4 are the faults found, with the fix now in
+the interface specification. The tests in the last column are part of the
+fine-time test plan and do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - ``MODE.fine`` set while a hit waits in the merge or the hit buffer.
+       The write reply leaves at once and the hit later in the old format,
+       and the controller cannot tell the two formats apart. At *q* = 0 they
+       are bit-identical, and a two-sample tagged hit without fine time reads
+       as two fine-time hits while its summary counts one.
+     - high
+     - ``MODE.fine`` takes effect at the next sync load, with the new epoch,
+       and the sync marker marks the change. ``MODE`` shows the written value
+       and the value in force (``fine_active``). A hit's packets follow the
+       format it was stamped with (interface specification, Fine-time mode).
+     - Planned: ``tile_fine_mode_switch`` (``MODE.fine`` toggled both ways
+       while one- and four-sample hits wait, in streaming and triggered
+       readout, then a sync. Every packet must parse in its hit's format and
+       every summary must match).
+   * - F2
+     - The edge was to be found on the whole window. A phase stopped high
+       then makes every low window a rising edge, so phantom hits fire every
+       cycle, fan out through the cross trigger and flood the buffer.
+     - high
+     - The edge is found from phase 0 alone, as without fine time, and
+       phases 1 to 3 give only *q*. A stopped, stuck or never-clocked phase
+       can spoil *q* and nothing else (interface specification, Fine time).
+     - Planned: ``fine_sampler_stopped_phase`` (sampler bench) and
+       ``tile_fine_stopped_phase``, each with a phase stopped high, stopped
+       low and never started while fine time is on. Hits and stamps must
+       equal those without fine time, with no extra hit and only *q*
+       differing.
+   * - F3
+     - An injection at stamp *s* with fine time 0 on a channel whose own
+       sequence (*s*, *q* = 2) is running waits behind it. The FIFO then
+       holds (*s*, 2) before (*s*, 0), and the merge output goes back in
+       *q*.
+     - medium
+     - Each channel FIFO stays in (stamp, *q*) order. An injection waits
+       only for the sequences of its channel with an older or equal
+       (stamp, *q*) (interface specification, Other trigger sources).
+     - Planned: ``tile_fine_inject_order`` (injections with each fine value
+       onto channels running self- and cross-triggered sequences of the
+       same stamp, output order checked at quarter-tick resolution).
+   * - F4
+     - Code-density counters fed by cross-triggered, forced and injected
+       hits count *q* values that belong to another channel, are 0 by rule
+       or are programmed, so the measured bin widths come out biased.
+     - medium
+     - The counters count only hits that the channel's own discriminator
+       edge started through its self source, once per hit (interface
+       specification, Code-density counters).
+     - Planned: ``tile_fine_code_density`` (cross, forced and injected hits
+       mixed in, counters compared with the model's count of own-edge hits
+       by *q*).

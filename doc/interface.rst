@@ -39,6 +39,11 @@ exists only so that layout can run at a reduced size.
      - in
      - 1
      - 64 MHz core clock, also the link oversampling clock
+   * - ``clk_phase``
+     - in
+     - 3
+     - ``clk`` delayed by 1/4, 2/4 and 3/4 of a period in bits 0, 1 and 2,
+       from the DLL of the analog half, rising edges only (see `Fine time`_)
    * - ``rst_n``
      - in
      - 1
@@ -99,6 +104,122 @@ coincides with a clock edge may be taken as happening in either cycle.
 The stamp is exact across counter wrap and across a sync, because it is
 taken from the tile time of the cycle in which the edge happened, whatever
 happens to the counter while the edge crosses the synchronizer.
+
+With fine time in force the hit also gets a fine time, which places it
+within the tick (see `Fine time`_).
+
+Fine time
+~~~~~~~~~
+
+Fine time gives a hit's time to a quarter tick (3.906 ns). Phase *p* of
+``clk`` (*p* = 0 to 3) is ``clk`` delayed by *p*/4 of a period *T*. Phase 0 is
+``clk`` itself, and phases 1 to 3 arrive on ``clk_phase[p-1]``. Only their
+rising edges are used, so their duty cycle does not matter. Fine time is in
+force when ``MODE.fine_active`` is set (see `Fine-time mode`_).
+
+Every phase samples ``disc`` once a cycle. The *window* of cycle *n* is the
+four samples taken at *nT + T/4*, *nT + T/2*, *nT + 3T/4* and *(n + 1)T*,
+numbered 0 to 3 in that order, where *nT* is rising edge *n*. Sample 3 is
+the phase-0 sample of edge *n + 1*. The channel holds the window of cycle
+*n* in cycle *n + 2*, the cycle in which it sees the synchronized edge, so
+every timeline of the channel stays as it is without fine time
+(``adc_start`` in cycle *n + 3*, the cross fan-out, the deadline and
+``HORIZON``).
+
+The edge is found from phase 0 alone, exactly as without fine time. Window
+*n* holds an edge when the phase-0 sample at *nT* (sample 3 of window
+*n - 1*) is low and the one at *(n + 1)T* is high. The stamp is then ``t(n)``,
+the same stamp as without fine time. Phases 1 to 3 only give the *fine time*
+*q* (0 to 3), which is the number of the first high sample among the four of
+window *n*. The hit's time is ``t(n) + q/4`` ticks.
+
+The first sampling instant that saw the edge high is ``t(n) + (q + 1)/4``,
+so the fixed offset between that instant and the hit's time is 1/4 tick, or
+one quarter tick. Without fine time the offset is 1 tick, or four quarter
+ticks, between the first clock edge that samples the edge high and the
+stamp.
+
+Because ``disc`` stays high for at least 2 cycles, a low sample after the
+first high one in a window can only come from a sampling instant that
+coincided with the edge. The decode takes the first high sample and ignores
+the later ones. An edge that coincides with a sampling instant may be taken
+on either side of it and gives one of the two adjacent quarter-tick times.
+At a clock edge the pair is ``t(n) + 3/4`` and ``t(n + 1) + 0/4``, because
+the phase-0 sample at *(n + 1)T* then decides which window holds the edge.
+The edge and *q* are decoded from the same registered samples, so they
+cannot disagree across a clock edge. An edge coincides with a sampling
+instant when it falls within the setup and hold window of the flop that
+takes the sample. In RTL simulation, where flops have no such window, only
+an edge at the very instant of a rising phase edge coincides with it.
+
+For example, let ``t(n)`` be 1000 and the edge come 5.000 ns after edge *n*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - sample
+     - instant after edge *n*
+     - value
+     - meaning
+   * - phase 0 at *nT*
+     - 0 ns
+     - low
+     - sample 3 of window *n - 1*
+   * - 0
+     - 3.906 ns
+     - low
+     -
+   * - 1
+     - 7.813 ns
+     - high
+     - first high sample, *q* = 1
+   * - 2
+     - 11.719 ns
+     - high
+     -
+   * - 3
+     - 15.625 ns
+     - high
+     - phase 0 at edge *n + 1*, the edge is in window *n*
+
+The hit's time is 1000 + 1/4 ticks, and the first instant that saw the edge
+high is 1000 + 2/4. The channel sees the edge in cycle *n + 2* (tile time
+1002) and raises ``adc_start`` in cycle *n + 3* (1003). Without fine time the
+same edge gives stamp 1000 and *q* = 0. An edge at exactly 11.719 ns gives
+*q* = 2 or 3, and an edge at exactly 15.625 ns gives 1000 + 3/4 or
+1001 + 0/4.
+
+A phase that is stopped high or low, stuck or never clocked can spoil *q*
+and nothing else. Its sampling flop keeps whatever it holds, so that sample
+has the same value in every window, but the edge, the stamp, the epoch, the
+channel's timeline and the cross fan-out depend on phase 0 alone. Such a
+phase never makes or loses a hit and never changes a coarse stamp. For
+example, with phase 1 stopped and its flop holding 1, every hit gets
+*q* = 0.
+
+While fine time is not in force, ``clk_phase`` is not used at all. The
+window is taken from phase 0 alone and *q* is 0, so every packet, every
+cycle and every register field of release 1.0 is exactly as in release 1.0,
+whatever ``clk_phase`` does. Fine time is off after reset.
+
+Phase clocks
+~~~~~~~~~~~~
+
+The phases come from a DLL locked to ``clk``, so they are clocks of the same
+source and period. The timing constraints declare phase *p* as a clock of
+period 15.625 ns whose rising edge comes *p* x 3.906 ns after that of
+``clk``. Every path from a flop on a phase clock into the ``clk`` domain is
+timed against these clocks and is never cut.
+
+The width of each fine-time bin depends on how evenly the four phases reach
+a channel. For every channel, take the arrival time of each phase at the
+flop that samples ``disc`` on that phase, measured from the chip's clock
+inputs, and subtract *p* x 3.906 ns. The spread of these four values, the
+largest minus the smallest, must be within 390 ps (a tenth of a bin) at both
+corners. The layout run reports it for every channel. What the DLL itself
+adds to the bin widths is outside the digital half and is measured with the
+code-density counters (see `Code-density counters`_).
 
 ADC handshake and the hit sequence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -161,7 +282,10 @@ same cycle are taken in the order cross, self, periodic.
   takes the fan-out of its own edge like every other channel and tests idle
   in cycle *n + 3*. An edge fans out whether or not its own channel takes it,
   so an edge that arrives while its channel is busy or in hold-off still
-  starts every other idle, enabled channel.
+  starts every other idle, enabled channel. With fine time, a cross-triggered
+  hit also takes the fine time of the edge that fanned out. When several
+  enabled channels have an edge in the same window, the fan-out carries the
+  smallest of their fine times.
 * **Periodic forced**: when ``PERIOD`` is a power of two, it fires in every
   cycle whose tile time has ``t mod PERIOD = 0``, the cycle after a sync
   load included. Otherwise it fires in the cycles whose tile time is
@@ -174,11 +298,13 @@ same cycle are taken in the order cross, self, periodic.
   never fires, and ``PERIOD`` = 0 acts as ``2^32``. A firing in cycle *f*
   makes every channel that is idle and enabled in cycle *f* start a
   sequence with ``t(f)`` as its stamp, and ``adc_start`` is high in cycle
-  *f + 1*. ``PERIOD`` must be at least 256.
+  *f + 1*. ``PERIOD`` must be at least 256. A forced hit has fine time 0.
 * **Injection**: when the tile time equals ``INJ_TIME`` (a sync that jumps
   over it skips the injection), every channel in
   ``INJ_MASK`` writes one entry with stamp ``INJ_TIME``, one sample and code
-  ``INJ_CODE`` without using the ADC. Injection does not need the channel to
+  ``INJ_CODE`` without using the ADC. With fine time in force in the
+  injection cycle, the entry's fine time is ``INJ_CODE.fine``, and otherwise
+  it is 0. Injection does not need the channel to
   be enabled or idle and does not start a hold-off. The entry waits until
   every sequence of the channel with an older or equal stamp has written its
   entry, and it is written two cycles after the injection at the earliest. It
@@ -191,11 +317,24 @@ same cycle are taken in the order cross, self, periodic.
   in that cycle is written in the third cycle at the earliest. A
   full FIFO or an open run treats it like any other hit (it joins the run).
 
+With fine time, the injection's wait compares the stamp and then the fine
+time. The injected entry waits only for the sequences of its channel with an
+older or equal (stamp, *q*), and a sequence with the injection's stamp and a
+larger *q* writes its entry after the injection's. The rest of the rule is
+unchanged, so such a sequence, which starts in the second or third cycle
+after the injection, never delays the injected entry. For example, take an
+injection at tile time 5000 with ``INJ_CODE.fine`` = 1 on an idle channel
+with its self source on, whose own edge comes at 5000 + 2/4. The edge starts
+a sequence in the second cycle,
+the injected entry is written in the third, and the hit's entry follows when
+its conversions are done.
+
 Channel FIFO and drop runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each channel has a four-entry FIFO. An entry holds one hit: stamp, epoch,
-sample count and up to four codes. When a hit completes and the FIFO is
+sample count, up to four codes, the fine time and whether the hit was
+stamped with fine time. When a hit completes and the FIFO is
 full, the hit is dropped and counted in ``CH_DROPS``, and the channel opens a
 *drop run* holding the first stamp, the last stamp and the count of the hits
 dropped. While a run is open, every later completed hit also joins the run,
@@ -214,7 +353,12 @@ it afterwards. For example, a run of 1,100 hits leaves with count 1023, and
 the channel counts 1,100 in ``CH_DROPS``, 1,100 ``CHANNEL_DROP`` events and
 one ``RUN_SATURATED`` event.
 
-A drop run is ordered by its first stamp.
+A drop run is ordered by its first stamp, with fine time 0. The entries of
+a channel FIFO are in order of stamp and then fine time. The one exception
+is a drop run, which can follow an entry of its own channel with the same
+stamp and a larger fine time. Only an injection and a sequence of one
+channel with the same stamp, meeting a full FIFO, can cause it. The run then
+leaves after that entry, in order of stamp but not of fine time.
 
 Link layer
 ----------
@@ -556,10 +700,91 @@ Hit packet
    * - [10:8]
      - trigger ID[2:0] of the lowest matching trigger
 
-An untagged hit (kind 1) has bits [11:8] zero. A tagged hit (kind 2) is a hit
+This is the layout of a hit stamped without fine time. An untagged hit
+(kind 1) has bits [11:8] zero. A tagged hit (kind 2) is a hit
 that matched at least one accepted trigger. A hit with *k* samples leaves as
 *k* packets with sample index 0 to *k* - 1, in that order and consecutively
 in the chip's output.
+
+Hit packet with fine time
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit stamped with fine time carries its fine time *q* in bits that this
+format frees. Bits [63:14] are those of every hit packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - packet
+     - [13:12]
+     - [11:8]
+   * - untagged hit (SOP_HIT)
+     - sample index, 0 to 3
+     - [11:10] fine time *q*, [9:8] 0
+   * - tagged hit (SOP_TAG)
+     - fine time *q*
+     - [11] multi-match, [10:8] trigger ID[2:0]
+
+Only sample 0 of a tagged hit leaves tagged. Its later samples leave as
+untagged hit packets with their sample index (1 to 3) and the same channel,
+stamp and *q*. The packets of a hit still leave in sample order and
+consecutively. A packet is the start of a hit when it is tagged or has
+sample index 0, so every packet says what it is, and a lost packet shows as
+a gap. A trigger summary still counts hits, which with fine time are exactly
+the tagged packets of its trigger. A hit's packets follow the format it was
+stamped with, never the value in force when they are built (see `Fine-time
+mode`_). Without fine time the hit packets are those of release 1.0.
+
+For example, chip 3 sends a hit on channel 5 with stamp[23:0] = 012345 and
+*q* = 2, so its time is stamp + 2/4. It has two samples with codes 9A and 3C
+and is tagged with trigger 13 (ID[2:0] = 5) without multi-match. Both packets
+have hop count 0, and each CRC-8 is taken over its own kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 36 36
+
+   * - field
+     - bits
+     - first packet, SOP_TAG (kind 2)
+     - second packet, SOP_HIT (kind 1)
+   * - hop count
+     - [63:59]
+     - 00000
+     - 00000
+   * - chip ID
+     - [58:52]
+     - 0000011
+     - 0000011
+   * - channel
+     - [51:46]
+     - 000101
+     - 000101
+   * - stamp[23:0]
+     - [45:22]
+     - 0000 0001 0010 0011 0100 0101
+     - 0000 0001 0010 0011 0100 0101
+   * - ADC code
+     - [21:14]
+     - 1001 1010
+     - 0011 1100
+   * - *q* or sample index
+     - [13:12]
+     - 10 (*q* = 2)
+     - 01 (sample index 1)
+   * - tag or *q*
+     - [11:8]
+     - 0101 (multi-match 0, trigger ID[2:0] = 5)
+     - 1000 (*q* = 2, then 00)
+   * - CRC-8
+     - [7:0]
+     - 1111 0100
+     - 1110 1000
+   * - packet
+     - [63:0]
+     - 00314048D166A5F4
+     - 00314048D14F18E8
 
 Control packets
 ~~~~~~~~~~~~~~~
@@ -720,7 +945,8 @@ Records and epochs
 Every hit, drop run and marker carries the two-bit epoch in which it was
 stamped. A sync starts a new epoch (see `Timing unit`_). Records of an older
 epoch are always ordered before records of a newer epoch, whatever their
-stamps. Within an epoch, records are ordered by stamp, wrap-aware.
+stamps. Within an epoch, records are ordered by stamp, wrap-aware, and
+records with equal stamps by fine time (see `Time-order merge`_).
 
 Time-order merge
 ~~~~~~~~~~~~~~~~
@@ -736,9 +962,15 @@ An increase of ``HORIZON`` takes effect at once. A decrease takes effect in
 the merge only after the new value has been stable for as many cycles as the
 old value, because channels with a sequence in progress keep the old
 deadline. A multi-sample hit leaves
-as one record per sample on consecutive cycles. Equal stamps on several channels leave in ascending channel order. A time marker
+as one record per sample on consecutive cycles. Within an epoch, records
+leave in order of stamp, then fine time, then channel, so hits leave in
+nondecreasing time at the resolution they are reported at. Drop runs,
+markers and every hit stamped without fine time have fine time 0. Without
+fine time, equal stamps on several channels therefore leave in ascending
+channel order. A time marker
 with stamp *k* x 2^24 leaves after every record older than it and before
-every record with stamp *k* x 2^24 or newer. The merge delivers one record
+every record with stamp *k* x 2^24 or newer, whatever their fine time. The
+release rule and the low-water mark use the stamp alone. The merge delivers one record
 per cycle and never stalls on the hit buffer.
 
 The merge exports its *low-water mark*: the oldest stamp it may still
@@ -809,6 +1041,9 @@ Readout modes
      - every hit, tagged if it matches an accepted trigger and untagged
        otherwise, every drop run, trigger summaries, time and sync markers.
 
+With fine time, a tagged hit has only its first packet tagged (see `Hit
+packet with fine time`_).
+
 Triggers
 ~~~~~~~~
 
@@ -840,7 +1075,8 @@ A hit that matches leaves tagged with the ID of the lowest matching trigger,
 counted in ring order from the slot of the oldest accepted trigger whose
 ``T + POST`` is not older than the hit, with the multi-match
 flag set when more than one trigger matched. It counts only in that
-trigger's summary. A drop run is decided once its last stamp is decidable,
+trigger's summary. Matching, decidability and retirement use the stamp
+alone, never the fine time. A drop run is decided once its last stamp is decidable,
 and its count is added to the drop count of every accepted trigger whose
 window overlaps the span [first, last].
 
@@ -1031,7 +1267,8 @@ The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
 correction ``age + (commit edge - a)`` computed by the transmitter. The jump
 Δ = (loaded value) - (value the counter would have had), the epoch advances
 by one, and the sync marker carries Δ and the sequence number. The loaded
-time counts as the new epoch from edge *e*.
+time counts as the new epoch from edge *e*. The load also puts the value of
+``MODE.fine`` into force for the new epoch (see `Fine-time mode`_).
 
 Trigger time
 ~~~~~~~~~~~~
@@ -1453,7 +1690,8 @@ the increment is not lost.
      - RW
      - 4
      - [1:0] readout (0 streaming, 1 triggered, 2 combined), [2] self,
-       [3] cross, [4] periodic forced, [5] injection
+       [3] cross, [4] periodic forced, [5] injection, [6] fine time
+       (``fine``), [7] fine time in force (``fine_active``, RO)
    * - 03
      - ACTION
      - WO
@@ -1556,7 +1794,7 @@ the increment is not lost.
      - INJ_CODE
      - RW
      - 0
-     - [7:0] injected code
+     - [7:0] injected code, [9:8] injected fine time (``fine``)
    * - 17, 18
      - INJ_MASK_LO, _HI
      - RW
@@ -1672,6 +1910,16 @@ the increment is not lost.
      - RW
      - 0
      - added to the tile time loaded by every sync (see `Sync`_)
+   * - 3A
+     - FINE_SELECT
+     - RW
+     - 0
+     - [5:0] channel counted by 3C to 3F, [8] count every channel
+   * - 3C-3F
+     - FINE_COUNT0 to FINE_COUNT3
+     - RO
+     - 0
+     - hits with fine time *q* = addr - 3C (see `Code-density counters`_)
 
 Per-port registers sit at ``40 + 16p + i``:
 
@@ -1750,6 +1998,72 @@ Per-port registers sit at ``40 + 16p + i``:
      - K-characters sent other than IDLE and the three start-of-packet
        codes, looped ones included
 
+Fine-time mode
+~~~~~~~~~~~~~~
+
+``MODE.fine`` (bit 6) holds the written value and ``MODE.fine_active``
+(bit 7, read only) the value in force. Both are 0 after reset. A write of
+``MODE.fine`` changes nothing until the next sync load, which puts it into
+force together with the new epoch, so every hit of one epoch has one format.
+Like ``SYNC_BASE``, the load at edge *e* takes the value the register holds
+in cycle *e* - 3, so a write executed in cycle *n* takes effect at the first
+sync load from edge *n* + 4 on. A write reply and a read show both bits, so
+the reply to a write of ``MODE.fine`` still shows the old value in force.
+The other fields of ``MODE`` take effect as before.
+
+Whether a hit is stamped with fine time is decided by the value in force in
+the cycle its stamp comes from, which is one of these:
+
+* the cycle of its discriminator edge, or for a cross-triggered hit of the
+  edge that fanned out,
+* the firing cycle of a periodic forced trigger,
+* the injection cycle.
+
+The hit carries that choice with it, so its packets follow its own format,
+never the value in force when they are built. Hits that wait in the channel
+FIFOs, the merge, the hit buffer or the matcher when the value changes
+leave in the format they were stamped with. The sync marker of the load
+leaves after every record of the old epoch and before every record of the
+new one, so it marks the change in the stream.
+
+To switch every chip, the controller writes ``MODE`` with a broadcast write,
+waits for every reply and then sends a SYNC. Every hit after that sync's
+marker has the new format, and every hit before it the old one. A chip that
+misses the SYNC keeps the old value in force, which ``MODE.fine_active``
+shows.
+
+Code-density counters
+~~~~~~~~~~~~~~~~~~~~~
+
+The phases of a real DLL are not exactly a quarter period apart, and the
+sampling flops of each channel see their own clock skew, so the four
+fine-time bins are not exactly equal. Random hits fall into each bin in
+proportion to its width. Four counters count hits by their fine time, so
+software can measure each bin's width and correct the times.
+
+``FINE_COUNT``\ *q* counts the hits with fine time *q* of the channel in
+``FINE_SELECT[5:0]``, or of every channel when ``FINE_SELECT[8]`` is set. A
+hit counts once, however many samples it has, in the cycle its channel takes
+it, and only when both of these hold:
+
+* its channel started it from its own discriminator edge through the self
+  source,
+* it was stamped with fine time.
+
+Cross-triggered hits, periodic forced hits and injected hits never count,
+because their fine time belongs to another channel, is 0 by rule or is
+programmed. This includes a channel with its self source off that takes the
+fan-out of its own edge. A hit that is later dropped at a full FIFO, or that
+ends without a sample, still counts.
+
+The counters are 32 bits and saturate at ``FFFF FFFF``. Like the other
+counters they are cleared by reset and by ``ACTION.clear_counters``, an
+increment in the cycle of a clear is kept, and a read returns the value
+before any increment in the same cycle without losing the increment. A
+``FINE_SELECT`` write does not clear them, and a hit taken within two cycles
+of the cycle in which that write is executed may be counted under either
+selection. Software clears the counters after it changes the selection.
+
 Reset
 -----
 
@@ -1757,13 +2071,19 @@ Reset
 takes its reset value, every FIFO and queue is emptied, every counter is
 cleared, the tile time and the residence counter restart at 0, and every
 port comes out of reset unlocked and sending idle. The internal reset is
-asserted as soon as ``rst_n`` falls, and every flop takes its reset value at
-the next rising edge. From that edge until the release the chip drives
+asserted as soon as ``rst_n`` falls, and every flop on ``clk`` takes its
+reset value at the next rising edge. From that edge until the release the chip drives
 ``link_tx`` and ``adc_start`` low and takes nothing from any input. The
 release is retimed by two flops. If ``rst_n`` rises inside cycle *n* (the
 cycle that starts at rising edge *n*), cycle *n* + 2 is the first cycle out
 of reset. The tile time and the residence counter are 0 in it, and every
 port commits its first character at edge *n* + 3.
+
+The reset sets ``MODE.fine`` and ``MODE.fine_active`` to 0, so the chip comes
+out of reset with fine time off and does not use ``clk_phase``. The flops of
+the discriminator sampler that run on ``clk_phase`` need no reset, because
+nothing reads them until a sync load has put fine time in force, and flops
+on a phase that is not running could not take a reset anyway.
 
 A soft link reset, started by ``LINK_RESET``, begins 4,096 cycles after the
 packet builder takes the reply to that write, lasts 64 cycles and is then
@@ -1827,3 +2147,19 @@ Meeting requests
      - accepted
    * - a reply and a hit ready for the upstream port together
      - the reply goes first (replies and errors before data)
+   * - an injection and a sequence of its channel with the same stamp
+     - the sequence writes its entry first, unless fine time is in force
+       and its fine time is larger than the injection's
+   * - edges of several channels in one window, with fine time
+     - the cross fan-out carries the smallest of their fine times
+   * - a ``MODE.fine`` write and a sync load
+     - a write executed in cycle *n* takes effect at the first load from
+       edge *n* + 4 on, so a write in the three cycles before a load edge or
+       in the cycle that starts there waits for the next sync
+   * - a ``MODE.fine`` write while hits wait in the chip
+     - every hit leaves in the format it was stamped with
+   * - a code-density counter read while it increments
+     - the read returns the value before the increment, and the increment
+       is kept
+   * - a ``FINE_SELECT`` write and a hit within two cycles of it
+     - the hit may be counted under either selection

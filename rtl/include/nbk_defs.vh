@@ -38,6 +38,11 @@ localparam integer NBK_CHANNEL_FIFO_DEPTH = 4;
 localparam integer NBK_RUN_COUNT_W = 10;
 localparam integer NBK_RUN_SPAN_W = 17;
 
+// Fine time, phase p of clk on clk_phase[p-1]
+localparam integer NBK_PHASES = 4;
+localparam integer NBK_CLK_PHASE_W = 3;
+localparam integer NBK_FINE_W = 2;
+
 // 8b10b control characters (K28.7 is never used)
 localparam [7:0] NBK_K_IDLE = 8'hBC;       // K28.5, comma
 localparam [7:0] NBK_K_SOP_HIT = 8'h3C;    // K28.1, comma
@@ -107,6 +112,12 @@ localparam integer NBK_HIT_SAMPLE_LO = 12;
 localparam integer NBK_HIT_MULTI = 11;
 localparam integer NBK_HIT_TRIG_HI = 10;
 localparam integer NBK_HIT_TRIG_LO = 8;
+
+// Hit packet fields with fine time
+localparam integer NBK_HIT_FINE_HI = 11;  // untagged
+localparam integer NBK_HIT_FINE_LO = 10;
+localparam integer NBK_HIT_TAG_FINE_HI = 13;  // tagged
+localparam integer NBK_HIT_TAG_FINE_LO = 12;
 
 // Control packet subtypes, bits 51:49, payload 48:8
 localparam integer NBK_PKT_SUB_HI = 51;
@@ -219,6 +230,12 @@ localparam integer NBK_ENT_EPOCH_HI = 77;
 localparam integer NBK_ENT_RUN = 78;
 localparam integer NBK_ENT_W = 79;
 
+// Channel FIFO entry with fine time
+localparam integer NBK_ENT_Q_LO = 79;
+localparam integer NBK_ENT_Q_HI = 80;
+localparam integer NBK_ENT_FINE = 81;
+localparam integer NBK_ENT_FINE_W = 82;
+
 // Hit-path record, 64 bits, as written to the hit buffer
 localparam integer NBK_REC_W = 64;
 localparam integer NBK_REC_KIND_HI = 63;
@@ -240,6 +257,9 @@ localparam integer NBK_REC_COUNT_LO = 0;
 localparam integer NBK_REC_SEQ_HI = 27;
 localparam integer NBK_REC_SEQ_LO = 21;
 localparam integer NBK_REC_BUFFER_RUN = 27;
+localparam integer NBK_REC_Q_HI = 11;  // hits only
+localparam integer NBK_REC_Q_LO = 10;
+localparam integer NBK_REC_FINE = 9;
 localparam [1:0] NBK_REC_HIT = 2'd0;
 localparam [1:0] NBK_REC_RUN = 2'd1;
 localparam [1:0] NBK_REC_TIME_MARKER = 2'd2;
@@ -343,6 +363,17 @@ localparam [3:0] NBK_PREG_KCHAR_OUT = 4'hF;
 localparam integer NBK_DELAY_ASYM = 16;
 localparam integer NBK_DELAY_VALID = 17;
 localparam integer NBK_DELAY_STALE = 18;
+
+// Fine-time register addresses and fields
+localparam [7:0] NBK_REG_FINE_SELECT = 8'h3A;
+localparam [7:0] NBK_REG_FINE_COUNT_BASE = 8'h3C;  // FINE_COUNT0 to FINE_COUNT3
+localparam integer NBK_MODE_FINE = 6;
+localparam integer NBK_MODE_FINE_ACTIVE = 7;
+localparam integer NBK_INJ_CODE_FINE_HI = 9;
+localparam integer NBK_INJ_CODE_FINE_LO = 8;
+localparam integer NBK_FINE_SELECT_CHANNEL_HI = 5;
+localparam integer NBK_FINE_SELECT_CHANNEL_LO = 0;
+localparam integer NBK_FINE_SELECT_ALL = 8;
 
 // Register reset values
 localparam [31:0] NBK_ID_CODE_VALUE = 32'h4E424B01;
