@@ -412,3 +412,117 @@ modulo the channel count, so the stimulus at 64 channels is unchanged.
        ``tile_route_hold_commands``, ``tile_route_stale_probe``
      - ``tile_2x2_8``
      - As before, with random hits spread over 8 channels a chip.
+
+Fine-time sampler
+-----------------
+
+The unit bench ``nbk_fine_sampler_tb`` drives one ``nbk_fine_sampler`` with
+``clk`` at 64 MHz (a period of 15,625 ps) and the three phases from the DLL
+model, and checks ``level`` and ``fine`` in every cycle against a reference
+model of its own. The bench runs on a 1 ps time step.
+
+The DLL model (``nbk_dll_model``, in ``dv/common`` so that the tile bench can
+use it too) raises phase *p* after every rising edge of ``clk`` by *p*/4 of
+the period, rounded to the picosecond (3,906, 7,813 and 11,719 ps), and holds
+it high for half a period. Each phase can be moved off that position by a set
+number of picoseconds, stopped high, stopped low, or kept from ever starting.
+A stopped phase finishes its current half period, so stopping it never makes
+an extra edge. The settings are parameters and tasks, and a change takes
+effect at the next ``clk`` edge.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model records every rising edge of ``clk`` and of each phase, and every
+change of ``disc``, as they happen. The expected values therefore come from
+the edges that the DLL model made, not from their nominal positions. Window
+*n* is made of the phase edges between ``clk`` edges *n* and *n* + 1 and of
+``clk`` edge *n* + 1 itself. A sample is high when ``disc`` rose before the
+sampling instant and had not fallen by then. In the cycle after edge *n* + 2
+the model expects ``level`` to be the phase-0 sample at edge *n* + 1, and
+``fine`` to be q of window *n*, the index of the first high sample in the
+order phase 1, 2, 3, 0 (0 if none is high). With ``fine_enable`` at 0 it
+expects ``fine`` = 0.
+
+An edge in the same time step as a sampling instant races the flop, so the
+model accepts either value of that sample. The window is 0 ps, so an edge one
+picosecond away from an instant has exactly one correct result. ``level`` and
+``fine`` are judged as a pair, because the phase-0 sample feeds both. An edge
+exactly on ``clk`` edge *n* + 1, for example, may give ``level`` high a cycle
+early with q = 3 of window *n*, or a cycle later with q = 0 of window *n* + 1,
+and nothing else. In Verilator a pulse driven with a blocking write wins
+the race and one driven with a nonblocking write loses it, so the bench
+drives half of its pulses each way and sees both outcomes.
+
+A phase sample reaches the ``clk`` domain only through its resolving flop,
+so the model counts it only when the phase rose once in window *n* and once
+more in window *n* + 1. Otherwise (a stopped or never started phase) the flops
+hold an older value, and the model allows either value for that sample. q
+must then still agree with the other three samples, while ``level`` is
+checked exactly.
+
+Every rise of ``level`` is matched to its discriminator edge, which must lie
+between the two phase-0 samples that bracket the rise, so the coarse stamp
+(the cycle two before the rise) is checked as well. ``level`` and ``fine``
+may change only in the time step of a ``clk`` edge. ``level`` is a two-flop
+synchronizer without reset and is checked in every cycle, reset included.
+``fine`` is checked after every ``clk`` edge at which ``rst`` was low. After
+an edge with ``rst`` high its value is only counted.
+
+Tests
+~~~~~
+
+A *sweep* places one rising edge at every offset from 0 to 15,624 ps after
+a ``clk`` edge, in 1 ps steps, one pulse every 5 cycles. Each pulse stays
+high for 2 cycles plus a random part of a period and low for at least 2
+cycles. The falling edges also take every offset once, so every sampling
+instant sees a rising and a falling edge exactly on it. A sweep takes 78,125
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - stimulus and what it checks besides every cycle
+   * - ``fine_sampler_ideal``
+     - A sweep with ideal phases and ``fine_enable`` at 1, then at 0. The
+       cycle in which ``level`` rises must be the same in both sweeps at
+       every offset except 0, where the race allows either cycle.
+   * - ``fine_sampler_offsets``
+     - Sweeps with every phase +300 ps, every phase -500 ps, the uneven
+       sets (+300, -500, +150) and (-800, +600, -350) ps, the first of them
+       also with ``fine_enable`` at 0, and phase 1 moved by +4,000 ps to lie
+       after phase 2. The last one checks that q names the first high
+       sample in phase order, whatever order the instants have.
+   * - ``fine_sampler_stopped``
+     - A sweep with ideal phases, then each phase stopped high and stopped
+       low in turn, all three stopped high, and phase 1 high with phase 3
+       low at ``fine_enable`` 0, each with a sweep. ``level`` must rise in the
+       same cycle as in the ideal sweep at every offset but 0. The log
+       counts how q was spoiled, as the q ideal phases would give against
+       the q seen.
+   * - ``fine_sampler_never_started``, ``fine_sampler_never_started_phase2``
+     - All three phases, or phase 2 alone, never started
+       (``+never_started=7`` and ``2``), a sweep with ``fine_enable`` at 1 and
+       one at 0.
+   * - ``fine_sampler_coincidence``
+     - 3,000 pulses with ideal phases and 3,000 each with the offsets
+       (+300, -500, +150) and (-700, +450, -250) ps. Each rising and each
+       falling edge is aimed at a sampling instant (phase 0 included) or 1 ps
+       before or after it, and ``fine_enable`` toggles at random cycles. At
+       least 50 rising edges must land on each of the four samples.
+   * - ``fine_sampler_reset``
+     - 3,000 synchronous resets of 1 to 4 cycles, each with one edge in the
+       cycle before, in the reset, in its last cycle, in the first cycle
+       after it or in the cycle after that, at a random or aimed offset, with
+       ``fine_enable`` toggled at some of them. More than 300 edges each must
+       fall in the last reset cycle and in the first cycle after reset.
+
+Each configuration prints one line with the edges checked, the count of each
+q, the coincidences at each sample with how often the sample took the edge
+and how often it missed it, and the cycles in which q differs from what
+ideal phases would give. A mismatch stops with the cycle, the phase
+instants and the ``disc`` changes of the window, the samples, the expected
+pairs and the pair seen. All seven tests together take about 15 s of
+processor time on top of a bench build of about 60 s.
