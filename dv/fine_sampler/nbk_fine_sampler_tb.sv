@@ -304,7 +304,7 @@ module nbk_fine_sampler_tb;
                   cycle, seen_level, seen_fine, 1'b0, pairs, start, instants, known, values));
       if (!ideal_pairs[{seen_level, seen_fine}]) begin
         int ideal_q = 0;
-        for (int pair = 7; pair >= 0; pair--) if (ideal_pairs[pair]) ideal_q = pair % 4;
+        for (int q = 3; q >= 0; q--) if (ideal_pairs[{seen_level, 2'(q)}]) ideal_q = q;
         off_ideal++;
         spoiled[ideal_q][seen_fine]++;
       end
