@@ -427,8 +427,8 @@ the period, rounded to the picosecond (3,906, 7,813 and 11,719 ps), and holds
 it high for half a period. Each phase can be moved off that position by a set
 number of picoseconds, stopped high, stopped low, or kept from ever starting.
 A stopped phase finishes its current half period, so stopping it never makes
-an extra edge. The settings are parameters and tasks, and a change takes
-effect at the next ``clk`` edge.
+an extra edge. The settings are parameters and tasks. A new offset is taken
+at the next ``clk`` edge and a new mode at the phase's next rise.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -511,7 +511,8 @@ cycles.
        (+300, -500, +150) and (-700, +450, -250) ps. Each rising and each
        falling edge is aimed at a sampling instant (phase 0 included) or 1 ps
        before or after it, and ``fine_enable`` toggles at random cycles. At
-       least 50 rising edges must land on each of the four samples.
+       least 50 rising edges exactly on each of the four sampling instants
+       must show in the outputs which way the sample went.
    * - ``fine_sampler_reset``
      - 3,000 synchronous resets of 1 to 4 cycles, each with one edge in the
        cycle before, in the reset, in its last cycle, in the first cycle
@@ -524,5 +525,4 @@ q, the coincidences at each sample with how often the sample took the edge
 and how often it missed it, and the cycles in which q differs from what
 ideal phases would give. A mismatch stops with the cycle, the phase
 instants and the ``disc`` changes of the window, the samples, the expected
-pairs and the pair seen. All seven tests together take about 15 s of
-processor time on top of a bench build of about 60 s.
+pairs and the pair seen.

@@ -36,8 +36,10 @@ module nbk_dll_model #(
     return (phase * PERIOD_PS + 2) / 4;
   endfunction
 
-  // Delay after the clk edge, in [0, PERIOD_PS). A new offset or mode takes
-  // effect at the next clk edge.
+  // Delay after the clk edge, in [0, PERIOD_PS). A new offset is taken at the
+  // next clk edge and a new mode at the next rise. An offset moved earlier by
+  // more than half a period at once lets the rise come while the phase is still
+  // high, and that period then has no rising edge.
   function automatic longint edge_delay(int phase);
     longint delay = (nominal_delay(phase) + offset_ps[phase]) % PERIOD_PS;
     return delay < 0 ? delay + PERIOD_PS : delay;
@@ -81,6 +83,7 @@ module nbk_dll_model #(
   endfunction
 
   // Edges
+  // A phase moved onto the clk edge has a delay of 0 ps
   /* verilator lint_off ZERODLY */
   for (genvar phase = 1; phase <= 3; phase++) begin : g_phase
     always @(posedge clk) begin
