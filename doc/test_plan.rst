@@ -474,8 +474,7 @@ Tests
 
 A *sweep* places one rising edge at every offset from 0 to 15,624 ps after
 a ``clk`` edge, in 1 ps steps, one pulse every 5 cycles. Each pulse stays
-high for 2 cycles plus a random part of a period and low for at least 2
-cycles. The falling edges also take every offset once, so every sampling
+high for 2 cycles plus up to one period and low for at least 2 cycles. The falling edges also take every offset once, so every sampling
 instant sees a rising and a falling edge exactly on it. A sweep takes 78,125
 cycles.
 
@@ -523,6 +522,6 @@ cycles.
 Each configuration prints one line with the edges checked, the count of each
 q, the coincidences at each sample with how often the sample took the edge
 and how often it missed it, and the cycles in which q differs from what
-ideal phases would give. A mismatch stops with the cycle, the phase
+ideal phases would give. A mismatch is reported with the cycle, the phase
 instants and the ``disc`` changes of the window, the samples, the expected
 pairs and the pair seen.
