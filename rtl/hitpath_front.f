@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/hitpath/nbk_fine_sampler.v
 rtl/hitpath/nbk_channel.v
 rtl/hitpath/nbk_merge_select.v
 rtl/hitpath/nbk_merge_min.v

@@ -59,7 +59,7 @@ module nbk_channel_tb;
   logic                    edge_seen;
   logic                    m_head_valid;
   logic                    m_head_ready = 1'b0;
-  logic [   NBK_ENT_W-1:0] m_head_data;
+  logic [NBK_ENT_FINE_W-1:0] m_head_data;
   logic                    hit_event;
   logic                    drop_event;
   logic                    timeout_event;
@@ -69,6 +69,7 @@ module nbk_channel_tb;
   nbk_channel dut (
       .clk                (clk),
       .rst                (rst),
+      .clk_phase          (3'b000),
       .disc               (disc),
       .adc_start          (adc_start),
       .adc_done           (adc_done),
@@ -84,17 +85,24 @@ module nbk_channel_tb;
       .horizon            (horizon),
       .edge_time          (edge_time),
       .edge_epoch         (edge_epoch),
+      .edge_fine          (1'b0),
       .cross_fire         (cross_fire),
       .cross_time         (cross_time),
       .cross_epoch        (cross_epoch),
+      .cross_q            (2'd0),
+      .cross_fine         (1'b0),
       .force_fire         (force_fire),
       .force_time         (force_time),
       .force_epoch        (force_epoch),
+      .force_fine         (1'b0),
       .inject_fire        (inject_fire),
       .inject_time        (inject_time),
       .inject_epoch       (inject_epoch),
+      .inject_fine        (1'b0),
       .inject_code        (inject_code),
+      .inject_q           (2'd0),
       .edge_seen          (edge_seen),
+      .edge_q             (),
       .m_head_valid       (m_head_valid),
       .m_head_ready       (m_head_ready),
       .m_head_data        (m_head_data),
@@ -102,7 +110,9 @@ module nbk_channel_tb;
       .drop_event         (drop_event),
       .timeout_event      (timeout_event),
       .late_done_event    (late_done_event),
-      .run_saturated_event(run_saturated_event)
+      .run_saturated_event(run_saturated_event),
+      .fine_event         (),
+      .fine_event_q       ()
   );
 
   nbk_tb_watchdog #(.DEFAULT_CYCLES(3000000)) watchdog (.clk(clk));

@@ -7,6 +7,7 @@
 module nbk_channel (
     clk,
     rst,
+    clk_phase,
     disc,
     adc_start,
     adc_done,
@@ -22,17 +23,24 @@ module nbk_channel (
     horizon,
     edge_time,
     edge_epoch,
+    edge_fine,
     cross_fire,
     cross_time,
     cross_epoch,
+    cross_q,
+    cross_fine,
     force_fire,
     force_time,
     force_epoch,
+    force_fine,
     inject_fire,
     inject_time,
     inject_epoch,
+    inject_fine,
     inject_code,
+    inject_q,
     edge_seen,
+    edge_q,
     m_head_valid,
     m_head_ready,
     m_head_data,
@@ -40,7 +48,9 @@ module nbk_channel (
     drop_event,
     timeout_event,
     late_done_event,
-    run_saturated_event
+    run_saturated_event,
+    fine_event,
+    fine_event_q
 );
 
   // Most shared constants go unused here
@@ -50,6 +60,7 @@ module nbk_channel (
   input wire rst;
 
   // Front end
+  input wire [NBK_CLK_PHASE_W-1:0] clk_phase;
   input wire disc;
   output wire adc_start;
   input wire adc_done;
@@ -66,30 +77,39 @@ module nbk_channel (
   input wire [7:0] conv_timeout;
   input wire [NBK_H_W-1:0] horizon;
 
-  // Tile time of two cycles back
+  // Tile time and fine-time mode of two cycles back
   input wire [NBK_TIME_W-1:0] edge_time;
   input wire [NBK_EPOCH_W-1:0] edge_epoch;
+  input wire edge_fine;
 
   // Trigger sources. A cross trigger carries the tile time of three cycles
-  // back and a periodic firing that of its own cycle. The injection stamp and
-  // code are those of the last inject_fire, held from the cycle after it.
+  // back and a periodic firing that of its own cycle, each with the fine-time
+  // mode of that cycle. The injection stamp, code and fine time are those of
+  // the last inject_fire, held from the cycle after it.
   input wire cross_fire;
   input wire [NBK_TIME_W-1:0] cross_time;
   input wire [NBK_EPOCH_W-1:0] cross_epoch;
+  input wire [NBK_FINE_W-1:0] cross_q;
+  input wire cross_fine;
   input wire force_fire;
   input wire [NBK_TIME_W-1:0] force_time;
   input wire [NBK_EPOCH_W-1:0] force_epoch;
+  input wire force_fine;
   input wire inject_fire;
   input wire [NBK_TIME_W-1:0] inject_time;
   input wire [NBK_EPOCH_W-1:0] inject_epoch;
+  input wire inject_fine;
   input wire [NBK_CODE_W-1:0] inject_code;
+  input wire [NBK_FINE_W-1:0] inject_q;
 
+  // Own edge for the cross fan-out, q valid with edge_seen
   output wire edge_seen;
+  output wire [NBK_FINE_W-1:0] edge_q;
 
   // FIFO head to the merge
   output wire m_head_valid;
   input wire m_head_ready;
-  output wire [NBK_ENT_W-1:0] m_head_data;
+  output wire [NBK_ENT_FINE_W-1:0] m_head_data;
 
   // Counter events
   output wire hit_event;
@@ -97,6 +117,8 @@ module nbk_channel (
   output wire timeout_event;
   output wire late_done_event;
   output wire run_saturated_event;
+  output wire fine_event;
+  output wire [NBK_FINE_W-1:0] fine_event_q;
 
   // The deadline cycle has tile time stamp + HORIZON - 3. The deadline
   // counter holds HORIZON in the adc_start cycle and counts down, so the
@@ -117,10 +139,12 @@ module nbk_channel (
 
   // A stored entry leaves out the count field, which only a run uses. A run
   // keeps its count in payload bits above the span, which a run leaves zero.
-  localparam integer STORE_W = NBK_ENT_W - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_W = NBK_ENT_FINE_W - NBK_ENT_PAYLOAD_LO;
   localparam integer STORE_RUN = NBK_ENT_RUN - NBK_ENT_PAYLOAD_LO;
   localparam integer STORE_STAMP_LO = NBK_ENT_STAMP_LO - NBK_ENT_PAYLOAD_LO;
   localparam integer STORE_NSAMP_LO = NBK_ENT_NSAMP_LO - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_Q_LO = NBK_ENT_Q_LO - NBK_ENT_PAYLOAD_LO;
+  localparam integer STORE_FINE = NBK_ENT_FINE - NBK_ENT_PAYLOAD_LO;
   localparam integer STORE_RUN_COUNT_LO = NBK_ENT_PAYLOAD_LO + NBK_RUN_SPAN_W;
   localparam integer STORE_RUN_COUNT_HI = STORE_RUN_COUNT_LO + NBK_RUN_COUNT_W - 1;
 
@@ -130,16 +154,22 @@ module nbk_channel (
   localparam [1:0] INJECT_PHASE_3 = 2'd2;
   localparam [1:0] INJECT_PHASE_LATER = 2'd3;
 
-  // Discriminator edge
-  wire disc_sync;
-  reg  disc_prev_reg;
+  // Discriminator edge. The sampler's level is the plain two-flop
+  // synchronizer on clk, and its q belongs to the window that level closes,
+  // so it is read in the cycle of the rising edge. With edge_fine low the
+  // sampler gives q = 0.
+  wire                  disc_sync;
+  wire [NBK_FINE_W-1:0] disc_q;
+  reg                   disc_prev_reg;
 
-  nbk_sync_2ff #(
-      .WIDTH(1)
-  ) disc_sync_2ff (
-      .clk     (clk),
-      .async_in(disc),
-      .sync_out(disc_sync)
+  nbk_fine_sampler disc_sampler (
+      .clk        (clk),
+      .rst        (rst),
+      .clk_phase  (clk_phase),
+      .disc       (disc),
+      .fine_enable(edge_fine),
+      .level      (disc_sync),
+      .fine       (disc_q)
   );
 
   always @(posedge clk) begin
@@ -152,6 +182,7 @@ module nbk_channel (
 
   wire disc_rise = disc_sync && !disc_prev_reg;
   assign edge_seen = disc_rise && enable;
+  assign edge_q    = disc_q;
 
   // Sequence state. One counter times the conversion while busy and the
   // hold-off after it.
@@ -161,6 +192,8 @@ module nbk_channel (
   reg [NBK_H_W-1:0] deadline_reg;
   reg [LEAD_W-1:0] lead_reg;
   reg [STAMP_W-1:0] seq_stamp_reg;
+  reg [NBK_FINE_W-1:0] seq_q_reg;
+  reg seq_fine_reg;
   reg [NBK_SAMPLE_W-1:0] seq_last_reg;
   reg [NBK_SAMPLE_W-1:0] seq_taken_reg;
   reg [CODE_SLOTS*NBK_CODE_W-1:0] seq_codes_reg;
@@ -177,17 +210,25 @@ module nbk_channel (
   wire start = cross_start || self_start || force_start;
 
   reg [STAMP_W-1:0] start_stamp;
+  reg [NBK_FINE_W-1:0] start_q;
+  reg start_fine;
   reg [LEAD_W-1:0] start_lead;
 
   always @* begin
     if (cross_start) begin
       start_stamp = {cross_epoch, cross_time};
+      start_q     = cross_q;
+      start_fine  = cross_fine;
       start_lead  = CROSS_LEAD;
     end else if (self_start) begin
       start_stamp = {edge_epoch, edge_time};
+      start_q     = disc_q;
+      start_fine  = edge_fine;
       start_lead  = SELF_LEAD;
     end else begin
       start_stamp = {force_epoch, force_time};
+      start_q     = {NBK_FINE_W{1'b0}};
+      start_fine  = force_fine;
       start_lead  = FORCE_LEAD;
     end
   end
@@ -231,6 +272,8 @@ module nbk_channel (
       deadline_reg  <= horizon;
       lead_reg      <= start_lead;
       seq_stamp_reg <= start_stamp;
+      seq_q_reg     <= start_q;
+      seq_fine_reg  <= start_fine;
       seq_last_reg  <= samples;
       seq_taken_reg <= {NBK_SAMPLE_W{1'b0}};
       seq_codes_reg <= {(CODE_SLOTS * NBK_CODE_W) {1'b0}};
@@ -268,12 +311,15 @@ module nbk_channel (
   wire [NBK_SAMPLE_W-1:0] hit_samples = sample_done ? seq_taken_reg : seq_taken_reg - 1'b1;
 
   // Injection. The entry must follow every sequence with an older or equal
-  // stamp, and we tell those apart by when they start rather than by
+  // (stamp, q), and we tell those apart by when they start rather than by
   // comparing stamps. Counted from the inject_fire cycle, any start up to
   // that cycle is older, a cross or self start in the next two cycles is
-  // too, and so is a cross start in the third. The entry goes from the third
-  // cycle on, or in the second if the channel stays busy into the third, so
-  // that no cross start with the injection's stamp can follow it.
+  // too, and so is a cross start in the third. Of these, a self start in the
+  // second cycle and a cross start in the third carry the injection's own
+  // stamp, so only their q decides. The entry goes from the third cycle on,
+  // or in the second if the channel stays busy into the third or a newer
+  // sequence starts, so that no cross start with the injection's stamp can
+  // follow it.
   reg                     inject_pending_reg;
   reg  [             1:0] inject_phase_reg;
   reg                     seq_older_reg;
@@ -281,22 +327,31 @@ module nbk_channel (
   wire                    inject_take = inject_fire && inject_enable;
 
   // Whether a sequence starting this cycle is older than the pending
-  // injection
+  // injection. The q compares depend on flops alone and run beside the start
+  // decision.
+  wire                    self_q_later = (disc_q > inject_q);
+  wire                    cross_q_later = (cross_q > inject_q);
   reg                     start_before_inject;
 
   always @* begin
     case (inject_phase_reg)
-      INJECT_PHASE_1, INJECT_PHASE_2: start_before_inject = cross_start || self_start;
-      INJECT_PHASE_3:                 start_before_inject = cross_start;
-      default:                        start_before_inject = 1'b0;
+      INJECT_PHASE_1: start_before_inject = cross_start || self_start;
+      INJECT_PHASE_2: start_before_inject = cross_start || (self_start && !self_q_later);
+      INJECT_PHASE_3: start_before_inject = cross_start && !cross_q_later;
+      default:        start_before_inject = 1'b0;
     endcase
   end
 
+  // In the second cycle a start counts as a running sequence only when its
+  // stamp is newer, which leaves the periodic source. A self start with the
+  // injection's stamp and a larger q does not, so the entry then waits for
+  // the third cycle like one on an idle channel.
   wire start_older = start && inject_pending_reg && start_before_inject;
   wire busy_older = busy_reg && seq_older_reg;
+  wire start_newer = force_start && !cross_start && !self_start;
   wire inject_ripe = (inject_phase_reg == INJECT_PHASE_3) ||
       (inject_phase_reg == INJECT_PHASE_LATER) ||
-      ((inject_phase_reg == INJECT_PHASE_2) && ((busy_reg && !seq_end) || start));
+      ((inject_phase_reg == INJECT_PHASE_2) && ((busy_reg && !seq_end) || start_newer));
   wire inject_go = inject_pending_reg && inject_ripe && !busy_older && !start_older &&
       !hit_complete;
 
@@ -330,6 +385,8 @@ module nbk_channel (
   wire [PAYLOAD_W-1:0] item_payload = hit_complete ? hit_codes :
       {{(PAYLOAD_W - NBK_CODE_W) {1'b0}}, inject_code};
   wire [NBK_SAMPLE_W-1:0] item_samples = hit_complete ? hit_samples : {NBK_SAMPLE_W{1'b0}};
+  wire [NBK_FINE_W-1:0] item_q = hit_complete ? seq_q_reg : inject_q;
+  wire item_fine = hit_complete ? seq_fine_reg : inject_fine;
 
   // FIFO. The oldest entry waits in a head register, already in the entry
   // layout, and the others in a ring of DEPTH - 1 slots behind it, so the
@@ -350,7 +407,7 @@ module nbk_channel (
   reg [FIFO_COUNT_W-1:0] count_next;
   reg ready_reg;
   reg head_valid_reg;
-  reg [NBK_ENT_W-1:0] head_reg;
+  reg [NBK_ENT_FINE_W-1:0] head_reg;
   reg [STORE_W-1:0] body_reg[0:BODY_DEPTH-1];
   reg [BODY_PTR_W-1:0] body_read_reg;
   reg [BODY_PTR_W-1:0] body_write_reg;
@@ -366,7 +423,7 @@ module nbk_channel (
   // Next head in the entry layout
   wire [STORE_W-1:0] head_source = body_empty ? fifo_entry : body_reg[body_read_reg];
   wire head_run = head_source[STORE_RUN];
-  reg [NBK_ENT_W-1:0] head_next;
+  reg [NBK_ENT_FINE_W-1:0] head_next;
 
   always @* begin
     head_next = {head_source, {NBK_ENT_PAYLOAD_LO{1'b0}}};
@@ -511,6 +568,8 @@ module nbk_channel (
       fifo_entry[STORE_STAMP_LO+:STAMP_W]      = item_stamp;
       fifo_entry[STORE_NSAMP_LO+:NBK_SAMPLE_W] = item_samples;
       fifo_entry[0+:PAYLOAD_W]                 = item_payload;
+      fifo_entry[STORE_Q_LO+:NBK_FINE_W]       = item_q;
+      fifo_entry[STORE_FINE]                   = item_fine;
     end
   end
 
@@ -520,5 +579,9 @@ module nbk_channel (
   assign timeout_event       = abort;
   assign late_done_event     = late_done;
   assign run_saturated_event = run_clip && !run_saturated_reg;
+
+  // Code density: own-edge hits stamped with fine time, counted at the start
+  assign fine_event          = self_start && !cross_start && edge_fine;
+  assign fine_event_q        = disc_q;
 
 endmodule

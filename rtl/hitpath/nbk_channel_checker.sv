@@ -19,6 +19,8 @@ module nbk_channel_checker #(
     input logic               busy_reg,
     input logic               start,
     input logic [       33:0] start_stamp,
+    input logic [        1:0] start_q,
+    input logic               start_fine,
     input logic               sample_done,
     input logic               seq_end,
     input logic               hit_complete,
@@ -27,10 +29,14 @@ module nbk_channel_checker #(
     input logic               inject_pending_reg,
     input logic               inject_go,
     input logic [       33:0] seq_stamp_reg,
+    input logic [        1:0] seq_q_reg,
     input logic [       31:0] inject_time,
     input logic [        1:0] inject_epoch,
+    input logic [        1:0] inject_q,
     input logic               hit_event,
-    input logic               drop_event
+    input logic               drop_event,
+    input logic               fine_event,
+    input logic [        1:0] fine_event_q
 );
 
   `include "nbk_defs.vh"
@@ -53,13 +59,16 @@ module nbk_channel_checker #(
   wire        entry_run = fifo_entry[NBK_ENT_RUN-STORE_LO];
   wire [31:0] entry_stamp = fifo_entry[NBK_ENT_STAMP_HI-STORE_LO:NBK_ENT_STAMP_LO-STORE_LO];
   wire [ 1:0] entry_epoch = fifo_entry[NBK_ENT_EPOCH_HI-STORE_LO:NBK_ENT_EPOCH_LO-STORE_LO];
+  wire [ 1:0] entry_q = fifo_entry[NBK_ENT_Q_HI-STORE_LO:NBK_ENT_Q_LO-STORE_LO];
+  wire        entry_fine = fifo_entry[NBK_ENT_FINE-STORE_LO];
 
-  // Wrap-aware order with the epoch first: a is newer than b
-  function automatic bit newer(logic [31:0] stamp_a, logic [1:0] epoch_a, logic [31:0] stamp_b,
-                               logic [1:0] epoch_b);
+  // Wrap-aware order with the epoch first and q last: a is newer than b
+  function automatic bit newer(logic [31:0] stamp_a, logic [1:0] epoch_a, logic [1:0] q_a,
+                               logic [31:0] stamp_b, logic [1:0] epoch_b, logic [1:0] q_b);
     logic signed [31:0] difference = stamp_a - stamp_b;
     if (epoch_a != epoch_b) return epoch_a == epoch_b + 2'd1;
-    return difference > 0;
+    if (difference != 0) return difference > 0;
+    return q_a > q_b;
   endfunction
 
   // HORIZON of the entry being written: the value at its start, and for an
@@ -123,17 +132,31 @@ module nbk_channel_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen) fifo_push |-> fifo_ready)
   else $error("%m: write into a full FIFO");
 
-  // Injection order: never behind a newer hit, never ahead of a sequence
-  // with an older or equal stamp, whether running, starting or starting in
-  // the few cycles after the write
+  // Fine time: a run has none, and a hit has q only when stamped with it
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      fifo_push && entry_run |-> entry_q == 2'd0 && !entry_fine)
+  else $error("%m: run written with q %0d, fine bit %b", entry_q, entry_fine);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      fifo_push && !entry_fine |-> entry_q == 2'd0)
+  else $error("%m: entry without fine time written with q %0d", entry_q);
+
+  // A code-density event is a start that took the sampler's q with fine time
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      fine_event |-> start && start_fine && start_q == fine_event_q)
+  else $error("%m: code-density event without a fine-time start of that q");
+
+  // Injection order in (stamp, q): never behind a newer hit, never ahead of
+  // a sequence with an older or equal (stamp, q), whether running, starting
+  // or starting in the few cycles after the write
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       hit_complete && inject_pending_reg |-> !newer(
-      seq_stamp_reg[31:0], seq_stamp_reg[33:32], inject_time, inject_epoch
+      seq_stamp_reg[31:0], seq_stamp_reg[33:32], seq_q_reg, inject_time, inject_epoch, inject_q
   ))
   else $error("%m: injection %h queued behind a newer hit %h", inject_time, seq_stamp_reg[31:0]);
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) inject_go && busy_reg |-> newer(
-      seq_stamp_reg[31:0], seq_stamp_reg[33:32], inject_time, inject_epoch
+      seq_stamp_reg[31:0], seq_stamp_reg[33:32], seq_q_reg, inject_time, inject_epoch, inject_q
   ))
   else
     $error("%m: injection %h written ahead of a running hit %h", inject_time, seq_stamp_reg[31:0]);
@@ -141,12 +164,14 @@ module nbk_channel_checker #(
   logic [ 3:0] inject_written_reg;
   logic [31:0] inject_written_time;
   logic [ 1:0] inject_written_epoch;
+  logic [ 1:0] inject_written_q;
 
   always_ff @(posedge clk) begin
     inject_written_reg <= rst ? 4'd0 : {inject_written_reg[2:0], inject_go};
     if (inject_go) begin
       inject_written_time  <= inject_time;
       inject_written_epoch <= inject_epoch;
+      inject_written_q     <= inject_q;
     end
   end
 
@@ -154,8 +179,10 @@ module nbk_channel_checker #(
       start && (inject_go || inject_written_reg != 4'd0) |-> newer(
       start_stamp[31:0],
       start_stamp[33:32],
+      start_q,
       inject_go ? inject_time : inject_written_time,
-      inject_go ? inject_epoch : inject_written_epoch
+      inject_go ? inject_epoch : inject_written_epoch,
+      inject_go ? inject_q : inject_written_q
   ))
   else $error("%m: sequence %h started after the injection it precedes", start_stamp[31:0]);
 
@@ -224,6 +251,8 @@ bind nbk_channel nbk_channel_checker #(
     .busy_reg          (busy_reg),
     .start             (start),
     .start_stamp       (start_stamp),
+    .start_q           (start_q),
+    .start_fine        (start_fine),
     .sample_done       (sample_done),
     .seq_end           (seq_end),
     .hit_complete      (hit_complete),
@@ -232,8 +261,12 @@ bind nbk_channel nbk_channel_checker #(
     .inject_pending_reg(inject_pending_reg),
     .inject_go         (inject_go),
     .seq_stamp_reg     (seq_stamp_reg),
+    .seq_q_reg         (seq_q_reg),
     .inject_time       (inject_time),
     .inject_epoch      (inject_epoch),
+    .inject_q          (inject_q),
     .hit_event         (hit_event),
-    .drop_event        (drop_event)
+    .drop_event        (drop_event),
+    .fine_event        (fine_event),
+    .fine_event_q      (fine_event_q)
 );
