@@ -36,6 +36,9 @@ module nbk_config_design_tb;
   localparam byte unsigned ADDR_LAST_DELTA = 8'h37;
   localparam byte unsigned ADDR_HOLD_REFUSED = 8'h38;
   localparam byte unsigned ADDR_SYNC_BASE = 8'h39;
+  localparam byte unsigned ADDR_INJ_CODE = 8'h16;
+  localparam byte unsigned ADDR_FINE_SELECT = 8'h3A;
+  localparam byte unsigned ADDR_FINE_COUNT = 8'h3C;
   localparam byte unsigned ADDR_SCRATCH = 8'h1F;
   localparam byte unsigned ADDR_PORT_BASE = 8'h40;
 
@@ -50,6 +53,11 @@ module nbk_config_design_tb;
   localparam int LINK_RESET_DELAY = 4096;
   localparam int LINK_RESET_CYCLES = 64;
   localparam int HELD_REPLIES = 4;
+
+  // A code-density counter holds the fine_event pulses up to three cycles
+  // before the cycle in which a read executes, two cycles behind the other
+  // counters.
+  localparam int FINE_READ_LAG = 2;
 
   // Test control
   longint unsigned cycle = 0;
@@ -77,6 +85,7 @@ module nbk_config_design_tb;
   logic [1:0] epoch = '0;
   logic [31:0] now = '0;
   logic failover_event = 1'b0;
+  logic fine_active = 1'b0;
   logic [6:0] cfg_chip_id;
   logic [1:0] cfg_readout;
   logic cfg_src_self;
@@ -106,6 +115,8 @@ module nbk_config_design_tb;
   logic [31:0] cfg_inj_time;
   logic [31:0] cfg_sync_base;
   logic [7:0] cfg_inj_code;
+  logic [1:0] cfg_inj_fine;
+  logic cfg_fine;
   logic [63:0] cfg_inj_mask;
   logic [63:0] cfg_ch_enable;
   logic [10:0] cfg_run_room;
@@ -119,6 +130,8 @@ module nbk_config_design_tb;
   logic [63:0] ch_drop_event = '0;
   logic [63:0] ch_timeout_event = '0;
   logic [63:0] ch_late_done_event = '0;
+  logic [63:0] fine_event = '0;
+  logic [127:0] fine_event_q = '0;
   logic [6:0] chip_events = '0;  // buf_drop, trig accepted/late/busy/missed, sync, stale
   logic [31:0] last_delta = '0;
   logic [3:0] port_events[13];  // per-port counter inputs in register order, xoff_wait at 7
@@ -154,6 +167,7 @@ module nbk_config_design_tb;
       .epoch              (epoch),
       .now                (now),
       .failover_event     (failover_event),
+      .fine_active        (fine_active),
       .cfg_chip_id        (cfg_chip_id),
       .cfg_readout        (cfg_readout),
       .cfg_src_self       (cfg_src_self),
@@ -183,6 +197,8 @@ module nbk_config_design_tb;
       .cfg_inj_time       (cfg_inj_time),
       .cfg_sync_base      (cfg_sync_base),
       .cfg_inj_code       (cfg_inj_code),
+      .cfg_inj_fine       (cfg_inj_fine),
+      .cfg_fine           (cfg_fine),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
       .cfg_run_room       (cfg_run_room),
@@ -196,6 +212,8 @@ module nbk_config_design_tb;
       .ch_drop_event      (ch_drop_event),
       .ch_timeout_event   (ch_timeout_event),
       .ch_late_done_event (ch_late_done_event),
+      .fine_event         (fine_event),
+      .fine_event_q       (fine_event_q),
       .buf_drop_event     (chip_events[0]),
       .trig_accepted_event(chip_events[1]),
       .trig_late_event    (chip_events[2]),
@@ -243,7 +261,7 @@ module nbk_config_design_tb;
       end
       8'h02: begin
         reset = 32'h4;
-        mask  = 32'h3F;
+        mask  = 32'h7F;
       end
       8'h03: access = ACCESS_WO;
       8'h04: mask = 32'h10F;
@@ -291,7 +309,8 @@ module nbk_config_design_tb;
       end
       8'h14: reset = 32'h1_0000;
       8'h15, 8'h17, 8'h18, 8'h1F, 8'h39: ;
-      8'h16, 8'h1B: mask = 32'hFF;
+      8'h16: mask = 32'h3FF;
+      8'h1B: mask = 32'hFF;
       8'h19, 8'h1A: reset = 32'hFFFF_FFFF;
       8'h1C: begin
         reset = 32'h10;
@@ -302,6 +321,8 @@ module nbk_config_design_tb;
       8'h28: mask = 32'h3F;
       8'h29, 8'h2A, 8'h2B, 8'h2C: access = ACCESS_RO;
       8'h30, 8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38: access = ACCESS_RO;
+      8'h3A: mask = 32'h13F;
+      8'h3C, 8'h3D, 8'h3E, 8'h3F: access = ACCESS_RO;
       default: access = (addr >= 8'h40 && addr <= 8'h7F) ? ACCESS_RO : ACCESS_NONE;
     endcase
     if (access != ACCESS_RW) mask = 0;
@@ -312,6 +333,8 @@ module nbk_config_design_tb;
   int unsigned           chip_count                [  7];
   int unsigned           port_count                [  4] [16];
   int unsigned           channel_count             [ 64] [ 4];
+  int unsigned           fine_count                [  4];
+  int unsigned           fine_past                 [FINE_READ_LAG+1] [4];
   bit                    model_failover_seen;
   bit                    model_upstream_valid_prev;
   int unsigned           model_test_left;
@@ -402,8 +425,12 @@ module nbk_config_design_tb;
       ADDR_TIME: value = now;
       ADDR_LAST_DELTA: value = last_delta;
       ADDR_HOLD_REFUSED: value = model_refused;
+      ADDR_MODE: value = model_reg[addr] | (32'(fine_active) << 7);
       default: ;
     endcase
+    if (addr >= ADDR_FINE_COUNT && addr <= ADDR_FINE_COUNT + 3) begin
+      value = fine_past[FINE_READ_LAG][addr-ADDR_FINE_COUNT];
+    end
     if (addr >= ADDR_CH_HITS && addr <= ADDR_CH_HITS + 3) begin
       value = channel_count[model_reg[ADDR_CH_SELECT]][addr-ADDR_CH_HITS];
     end
@@ -445,6 +472,7 @@ module nbk_config_design_tb;
           value = command.data & mask;
           if (command.addr == ADDR_PORT_MODE && model_reg[ADDR_PORT_TEST_TIME] == 0) value = 0;
           next_reg[command.addr] = value;
+          if (command.addr == ADDR_MODE) value |= 32'(fine_active) << 7;
           if (command.addr == ADDR_ROUTE) begin
             value           = value | (32'(upstream_port) << 12) | (32'(upstream_valid) << 14);
             reply.hold_mark = command.data[8] && !command.held;
@@ -599,6 +627,20 @@ module nbk_config_design_tb;
         channel_count[c][3] = saturating_add(clear_now ? 0 : channel_count[c][3],
                                              ch_late_done_event[c], CHANNEL_COUNTER_MAX);
       end
+      for (int q = 0; q < 4; q++) begin
+        int unsigned hits;
+        hits = 0;
+        for (int c = 0; c < 64; c++) begin
+          if (fine_event[c] && fine_event_q[2*c+:2] == 2'(q) &&
+              (model_reg[ADDR_FINE_SELECT][8] || model_reg[ADDR_FINE_SELECT][5:0] == 6'(c))) begin
+            hits++;
+          end
+        end
+        if (clear_now) fine_count[q] = 0;
+        fine_count[q] = (fine_count[q] > 32'hFFFF_FFFF - hits) ? 32'hFFFF_FFFF : fine_count[q] + hits;
+      end
+      for (int i = FINE_READ_LAG; i > 0; i--) fine_past[i] = fine_past[i-1];
+      fine_past[0] = fine_count;
       model_failover_seen = (model_failover_seen && !clear_now) || failover_event;
       model_refused = saturating_add(clear_now ? 0 : model_refused, refused_now, '1);
       model_released = released_next;
@@ -663,8 +705,8 @@ module nbk_config_design_tb;
       end
       check_equal("cfg_chip_id", cfg_chip_id, model_reg[8'h01]);
       check_equal("mode outputs", {
-                  cfg_src_inject, cfg_src_periodic, cfg_src_cross, cfg_src_self, cfg_readout},
-                  model_reg[8'h02]);
+                  cfg_fine, cfg_src_inject, cfg_src_periodic, cfg_src_cross, cfg_src_self,
+                  cfg_readout}, model_reg[8'h02]);
       check_equal("cfg_failover_mask", cfg_failover_mask, model_reg[ADDR_ROUTE][3:0]);
       check_equal("cfg_hold", cfg_hold, model_reg[ADDR_ROUTE][8]);
       check_equal("cfg_command_mask", cfg_command_mask, model_reg[ADDR_COMMAND_MASK]);
@@ -684,7 +726,7 @@ module nbk_config_design_tb;
       check_equal("cfg_period", cfg_period, model_reg[8'h14]);
       check_equal("cfg_inj_time", cfg_inj_time, model_reg[8'h15]);
       check_equal("cfg_sync_base", cfg_sync_base, model_reg[ADDR_SYNC_BASE]);
-      check_equal("cfg_inj_code", cfg_inj_code, model_reg[8'h16]);
+      check_equal("INJ_CODE outputs", {cfg_inj_fine, cfg_inj_code}, model_reg[ADDR_INJ_CODE]);
       check_equal("cfg_inj_mask", cfg_inj_mask, {model_reg[8'h18], model_reg[8'h17]});
       check_equal("cfg_ch_enable", cfg_ch_enable, {model_reg[8'h1A], model_reg[8'h19]});
       check_equal("fe_channel_enable", fe_channel_enable, {model_reg[8'h1A], model_reg[8'h19]});
@@ -1199,6 +1241,238 @@ module nbk_config_design_tb;
     @(negedge clk);
   endtask
 
+  // Fine-time fields and the code-density counters
+  bit random_fine = 0;
+  int unsigned fine_percent = 30;
+
+  always @(negedge clk) begin
+    if (!rst && random_fine) begin
+      for (int c = 0; c < 64; c++) begin
+        fine_event[c]        <= ($urandom_range(99) < fine_percent);
+        fine_event_q[2*c+:2] <= 2'($urandom);
+      end
+    end
+  end
+
+  task automatic quiet_fine();
+    random_fine = 0;
+    @(negedge clk);
+    fine_event <= '0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // The specification lets a hit within two cycles of a FINE_SELECT write
+  // count under either selection, so no event comes within four cycles of it
+  task automatic fine_select(input int unsigned value);
+    bit was_random;
+    was_random = random_fine;
+    quiet_fine();
+    send(1, ADDR_FINE_SELECT, value);
+    drain();
+    repeat (4) @(negedge clk);
+    random_fine = was_random;
+  endtask
+
+  task automatic read_fine_counts();
+    for (int q = 0; q < 4; q++) send(0, ADDR_FINE_COUNT + 8'(q), 0);
+  endtask
+
+  // Channel c has q = c + shift
+  function automatic bit [127:0] q_pattern(input int shift);
+    bit [127:0] pattern;
+    for (int c = 0; c < 64; c++) pattern[2*c+:2] = 2'(c + shift);
+    return pattern;
+  endfunction
+
+  task automatic check_fine_counts(input string what, input int unsigned c0, input int unsigned c1,
+                                   input int unsigned c2, input int unsigned c3);
+    check_equal({what, ": FINE_COUNT0 in model"}, fine_count[0], c0);
+    check_equal({what, ": FINE_COUNT1 in model"}, fine_count[1], c1);
+    check_equal({what, ": FINE_COUNT2 in model"}, fine_count[2], c2);
+    check_equal({what, ": FINE_COUNT3 in model"}, fine_count[3], c3);
+  endtask
+
+  task automatic clear_all_counters();
+    quiet_fine();
+    send(1, ADDR_ACTION, 32'h10);
+    drain();
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic test_fine();
+    // MODE.fine is written, MODE.fine_active comes from the timing unit and
+    // shows in the reply to a write as well
+    send(1, ADDR_MODE, 32'hFFFF_FFC4);
+    send(0, ADDR_MODE, 0);
+    drain();
+    check_equal("cfg_fine after setting MODE.fine", cfg_fine, 1);
+    fine_active <= 1'b1;
+    @(negedge clk);
+    send(0, ADDR_MODE, 0);
+    send(1, ADDR_MODE, 32'h0000_0004);
+    send(0, ADDR_MODE, 0);
+    drain();
+    check_equal("cfg_fine after clearing MODE.fine", cfg_fine, 0);
+    fine_active <= 1'b0;
+    @(negedge clk);
+    send(1, ADDR_MODE, 32'h0000_0080);
+    send(0, ADDR_MODE, 0);
+    send(1, ADDR_MODE, 32'h0000_0004);
+    drain();
+
+    // INJ_CODE carries the injected fine time in [9:8]
+    send(1, ADDR_INJ_CODE, 32'hFFFF_FFFF);
+    send(0, ADDR_INJ_CODE, 0);
+    send(1, ADDR_INJ_CODE, 32'h0000_F1A5);
+    send(0, ADDR_INJ_CODE, 0);
+    drain();
+    check_equal("cfg_inj_fine", cfg_inj_fine, 2'd1);
+    check_equal("cfg_inj_code", cfg_inj_code, 8'hA5);
+
+    // FINE_SELECT fields, then every channel
+    send(1, ADDR_FINE_SELECT, 32'hFFFF_FFFF);
+    send(0, ADDR_FINE_SELECT, 0);
+    send(1, ADDR_FINE_SELECT, 32'h0000_02A5);
+    send(0, ADDR_FINE_SELECT, 0);
+    drain();
+    fine_select(32'h100);
+
+    // Every channel in one cycle, then a few in the next
+    fine_event   <= '1;
+    fine_event_q <= q_pattern(0);
+    @(negedge clk);
+    fine_event   <= 64'h8000_0400_0001_0003;
+    fine_event_q <= '1;
+    @(negedge clk);
+    fine_event <= '0;
+    repeat (6) @(negedge clk);
+    read_fine_counts();
+    drain();
+    check_fine_counts("every channel in one cycle", 16, 16, 16, 21);
+
+    // Channel 37 alone: its events count, those of the others never
+    fine_select(37);
+    fine_event   <= '1;
+    fine_event_q <= q_pattern(1);
+    @(negedge clk);
+    fine_event   <= ~(64'd1 << 37);
+    fine_event_q <= q_pattern(2);
+    @(negedge clk);
+    fine_event <= '0;
+    repeat (6) @(negedge clk);
+    read_fine_counts();
+    drain();
+    check_fine_counts("channel 37 alone", 16, 16, 17, 21);
+    random_fine = 1;
+    repeat (400) @(negedge clk);
+    quiet_fine();
+    read_fine_counts();
+    drain();
+
+    // A pulse without fine_event counts nothing
+    fine_event_q <= '1;
+    repeat (10) @(negedge clk);
+    read_fine_counts();
+    drain();
+
+    // Every channel with a channel number in the register as well, random
+    // events with reads while they run, and a select write that keeps the counts
+    fine_select(32'h13F);
+    random_fine = 1;
+    for (int round = 0; round < 20; round++) begin
+      read_fine_counts();
+      drain();
+    end
+    fine_select(12);
+    for (int round = 0; round < 10; round++) begin
+      read_fine_counts();
+      drain();
+    end
+    fine_select(32'h100);
+    for (int round = 0; round < 10; round++) begin
+      read_fine_counts();
+      if (round % 3 == 2) send(1, ADDR_ACTION, 32'h10);
+      drain();
+    end
+    quiet_fine();
+    read_fine_counts();
+    drain();
+
+    // A read in the cycle of an event returns the old value and keeps the event
+    for (int q = 0; q < 4; q++) begin
+      wait_ready_cycle();
+      directed(0, ADDR_FINE_COUNT + 8'(q), 0);
+      wait_execute();
+      fine_event   <= '1;
+      fine_event_q <= q_pattern(q);
+      @(negedge clk);
+      fine_event <= '0;
+      direct_drive = 0;
+      repeat (6) @(negedge clk);
+      send(0, ADDR_FINE_COUNT + 8'(q), 0);
+      drain();
+    end
+
+    // A clear drops the events before its cycle, those still on their way
+    // to the counters included, and keeps those from its cycle on
+    clear_all_counters();
+    wait_ready_cycle();
+    directed(1, ADDR_ACTION, 32'h10);
+    fine_event   <= '1;
+    fine_event_q <= q_pattern(0);
+    @(negedge clk);
+    s_cmd_valid  <= 1'b0;
+    fine_event   <= 64'h0000_00FF_0000_0000;
+    fine_event_q <= '0;
+    @(negedge clk);
+    fine_event   <= 64'h0000_0000_0000_0007;
+    fine_event_q <= {64{2'd2}};
+    @(negedge clk);
+    fine_event   <= 64'h1F00_0000_0000_0000;
+    fine_event_q <= {64{2'd3}};
+    @(negedge clk);
+    fine_event <= '0;
+    direct_drive = 0;
+    repeat (6) @(negedge clk);
+    read_fine_counts();
+    drain();
+    check_fine_counts("after a clear among events", 0, 0, 3, 5);
+
+    // Saturation, from values put into the counters through the hierarchy
+    quiet_fine();
+    dut.u_regs.u_fine_status.g_counter[0].count_reg = 32'hFFFF_FFF0;
+    dut.u_regs.u_fine_status.g_counter[1].count_reg = 32'hFFFF_FFC0;
+    dut.u_regs.u_fine_status.g_counter[2].count_reg = 32'hFFFF_FFBF;
+    dut.u_regs.u_fine_status.g_counter[3].count_reg = 32'hFFFF_FFBE;
+    fine_count = '{32'hFFFF_FFF0, 32'hFFFF_FFC0, 32'hFFFF_FFBF, 32'hFFFF_FFBE};
+    for (int i = 0; i <= FINE_READ_LAG; i++) fine_past[i] = fine_count;
+    repeat (4) @(negedge clk);
+    read_fine_counts();
+    drain();
+    for (int q = 0; q < 4; q++) begin
+      fine_event   <= '1;
+      fine_event_q <= {64{2'(q)}};
+      @(negedge clk);
+    end
+    fine_event <= '0;
+    repeat (6) @(negedge clk);
+    read_fine_counts();
+    drain();
+    check_fine_counts("saturated", 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFE);
+    fine_event   <= 64'h3;
+    fine_event_q <= {64{2'd3}};
+    @(negedge clk);
+    fine_event <= '0;
+    repeat (6) @(negedge clk);
+    read_fine_counts();
+    drain();
+    check_fine_counts("saturated", 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    clear_all_counters();
+    read_fine_counts();
+    drain();
+    check_fine_counts("cleared after saturation", 0, 0, 0, 0);
+  endtask
+
   nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) u_watchdog (.clk(clk));
 
   initial begin
@@ -1230,6 +1504,8 @@ module nbk_config_design_tb;
     foreach (chip_count[i]) chip_count[i] = 0;
     foreach (port_count[p, i]) port_count[p][i] = 0;
     foreach (channel_count[c, i]) channel_count[c][i] = 0;
+    foreach (fine_count[q]) fine_count[q] = 0;
+    foreach (fine_past[i, q]) fine_past[i][q] = 0;
 
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -1238,6 +1514,14 @@ module nbk_config_design_tb;
 
     if (test_name == "sync_base") begin
       test_sync_base();
+      repeat (10) @(negedge clk);
+      check_equal("replies outstanding at the end", expected_replies.size(), 0);
+      $display("test %s: %0d replies checked", test_name, replies_seen);
+      nbk_tb_pkg::tb_finish();
+    end
+
+    if (test_name == "fine") begin
+      test_fine();
       repeat (10) @(negedge clk);
       check_equal("replies outstanding at the end", expected_replies.size(), 0);
       $display("test %s: %0d replies checked", test_name, replies_seen);

@@ -14,3 +14,7 @@ TEST_config_design_hold_ARGS := +seed=3 +test=hold +timeout=200000
 TESTS += config_design_sync_base
 TEST_config_design_sync_base_BENCH := config_design
 TEST_config_design_sync_base_ARGS := +seed=4 +test=sync_base +timeout=20000
+
+TESTS += config_design_fine
+TEST_config_design_fine_BENCH := config_design
+TEST_config_design_fine_ARGS := +seed=5 +test=fine +timeout=200000

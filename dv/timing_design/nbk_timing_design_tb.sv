@@ -11,7 +11,7 @@ module nbk_timing_design_tb;
   localparam int TRIG_LATENCY = 3;
   localparam int DELAY_LATENCY = 2;
 
-  // The load takes the sync_base input of the report cycle
+  // The load takes the sync_base and mode_fine inputs of the report cycle
   localparam int BASE_LEAD = 3;
 
   // Receiver model: a field group is reported this long after its arrival
@@ -44,12 +44,16 @@ module nbk_timing_design_tb;
   logic [        15:0] res_time;
   logic [        31:0] edge_time;
   logic [         1:0] edge_epoch;
+  logic                edge_fine;
   logic                force_fire;
   logic [        31:0] force_time;
   logic [         1:0] force_epoch;
+  logic                force_fine;
   logic                inject_fire;
   logic [        31:0] inject_time;
   logic [         1:0] inject_epoch;
+  logic                inject_fine;
+  logic                fine_active;
   logic                m_tmark_valid;
   logic [        31:0] m_tmark_stamp;
   logic [         1:0] m_tmark_epoch;
@@ -88,6 +92,7 @@ module nbk_timing_design_tb;
   logic [        31:0] inj_time = '0;
   logic                src_inject = 1'b0;
   logic [        31:0] sync_base = '0;
+  logic                mode_fine = 1'b0;
   logic [   PORTS-1:0] m_sync_valid;
   logic [   PORTS-1:0] m_sync_ready = '0;
   logic [PORTS*16-1:0] m_sync_age;
@@ -416,6 +421,9 @@ module nbk_timing_design_tb;
   bit [ 1:0] epoch_history       [2];
   bit [31:0] model_delta;
   bit [31:0] base_seen           [BASE_LEAD];
+  bit        fine_seen           [BASE_LEAD];
+  bit        model_fine;
+  bit        fine_history        [2];
   int        next_force;
   bit        force_reload = 1'b0;
   bit        checking = 1'b1;
@@ -444,20 +452,28 @@ module nbk_timing_design_tb;
     model_history[0] = model_now;
     epoch_history[1] = epoch_history[0];
     epoch_history[0] = model_epoch;
+    fine_history[1]  = fine_history[0];
+    fine_history[0]  = model_fine;
 
     // sync_base as the design sampled it in the previous cycle, newest first
-    for (int i = BASE_LEAD - 1; i > 0; i--) base_seen[i] = base_seen[i-1];
+    for (int i = BASE_LEAD - 1; i > 0; i--) begin
+      base_seen[i] = base_seen[i-1];
+      fine_seen[i] = fine_seen[i-1];
+    end
     base_seen[0] = sync_base;
+    fine_seen[0] = mode_fine;
 
     // Tile time
     if (cycle == release_cycle) begin
       model_now   = 0;
       model_epoch = 0;
+      model_fine  = 0;
       previous    = 0;
     end else if (loads.size() != 0 && loads[0].at == cycle) begin
       load        = loads.pop_front();
       load_now    = 1'b1;
       model_now   = base_seen[BASE_LEAD-1] + load.value;
+      model_fine  = fine_seen[BASE_LEAD-1];
       model_delta = model_now - (previous + 1);
       model_epoch++;
       sync_count++;
@@ -516,7 +532,13 @@ module nbk_timing_design_tb;
     if (cycle >= release_cycle + 2) begin
       `NBK_CHECK_EQ(edge_time, model_history[1], "edge_time");
       `NBK_CHECK_EQ(edge_epoch, epoch_history[1], "edge_epoch");
+      `NBK_CHECK_EQ(edge_fine, fine_history[1], "edge_fine");
     end
+
+    // MODE.fine in force, beside every time copy
+    `NBK_CHECK_EQ(fine_active, model_fine, "fine_active");
+    `NBK_CHECK_EQ(force_fine, model_fine, "force_fine");
+    `NBK_CHECK_EQ(inject_fine, model_fine, "inject_fine");
 
     // Time markers: every block boundary, and a sync that moves to another block
     marker_expected = (model_now[MARKER_SHIFT-1:0] == 0) ||
@@ -1034,6 +1056,102 @@ module nbk_timing_design_tb;
     `NBK_CHECK(marker_count >= 6, "time markers seen");
   endtask
 
+  // MODE.fine. A SYNC on port 0 whose load lands in cycle L = report + 3.
+  // When change_at is 0 to 2, mode_fine is set to change_to from cycle
+  // report + change_at on. The load takes the value held in cycle L - 3,
+  // the report cycle, so a write executed in cycle L - 4 is in force.
+  task automatic fine_sync(string what, bit [6:0] seq, int change_at, bit change_to,
+                           bit expected);
+    int report_at;
+    int load_at;
+    bit fine_before;
+    sync_commit     = cycle + 10;
+    sync_correction = 16'(20 + seq);
+    report_at       = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
+    load_at         = report_at + LOAD_LATENCY;
+    send_sync(0, sync_commit, sync_correction, seq, 1'b1);
+    if (change_at >= 0) begin
+      while (cycle < report_at + change_at) @(negedge clk);
+      mode_fine <= change_to;
+    end
+    while (cycle < load_at - 1) @(negedge clk);
+    #1;
+    fine_before = fine_active;
+    `NBK_CHECK_EQ(sync_load, 1'b0, {what, ": no load before its cycle"});
+    @(negedge clk);
+    #1;
+    `NBK_CHECK_EQ(sync_load, 1'b1, {what, ": load in the expected cycle"});
+    `NBK_CHECK_EQ(fine_active, expected, {what, ": fine_active from the load"});
+    `NBK_CHECK_EQ(force_fine, expected, {what, ": force_fine from the load"});
+    `NBK_CHECK_EQ(inject_fine, expected, {what, ": inject_fine from the load"});
+    `NBK_CHECK_EQ(edge_fine, fine_before, {what, ": edge_fine at the load"});
+    cycles(2);
+    #1;
+    `NBK_CHECK_EQ(edge_fine, expected, {what, ": edge_fine two cycles after the load"});
+    wait_quiet();
+  endtask
+
+  task automatic test_fine();
+    int fired;
+    failover_mask <= 4'b0001;
+    command_mask  <= 4'b0000;
+    port_up       <= 4'b0001;
+    link_delay = '{3, 3, 3, 3};
+    link_skew  = '{0, 0, 0, 0};
+    far_drift  = '{0, 0, 0, 0};
+    own_drift  = '{0, 0, 0, 0};
+    far_alive  = '{1, 0, 0, 0};
+    cycles(20);
+    `NBK_CHECK_EQ(fine_active, 1'b0, "fine_active after reset");
+    pulse_probe(0);
+    wait_quiet();
+
+    // A write alone changes nothing, in either direction
+    mode_fine <= 1'b1;
+    cycles(100);
+    `NBK_CHECK_EQ(fine_active, 1'b0, "fine_active after a MODE.fine write alone");
+    fine_sync("first load with fine on", 7'd1, -1, 1'b0, 1'b1);
+    mode_fine <= 1'b0;
+    cycles(100);
+    `NBK_CHECK_EQ(fine_active, 1'b1, "fine_active after clearing MODE.fine alone");
+
+    // The value held in the report cycle is taken, one held from the cycle
+    // after waits for the next load, both ways
+    mode_fine <= 1'b1;
+    fine_sync("cleared in the report cycle", 7'd2, 0, 1'b0, 1'b0);
+    fine_sync("set a cycle after the report", 7'd3, 1, 1'b1, 1'b0);
+    fine_sync("next load after the late set", 7'd4, -1, 1'b0, 1'b1);
+    fine_sync("cleared a cycle after the report", 7'd5, 1, 1'b0, 1'b1);
+    fine_sync("set two cycles after the report", 7'd6, 2, 1'b1, 1'b0);
+    fine_sync("next load after the set", 7'd7, -1, 1'b0, 1'b1);
+    fine_sync("kept on", 7'd8, -1, 1'b0, 1'b1);
+
+    // Toggling without a load changes nothing
+    for (int i = 0; i < 20; i++) begin
+      mode_fine <= i[0];
+      @(negedge clk);
+    end
+    mode_fine <= 1'b1;
+    cycles(10);
+    `NBK_CHECK_EQ(fine_active, 1'b1, "fine_active after toggling MODE.fine without a load");
+
+    // Periodic and injection triggers carry the value in force
+    fired  = force_count;
+    period       <= 32'd256;
+    src_periodic <= 1'b1;
+    inj_time     <= now + 32'd300;
+    src_inject   <= 1'b1;
+    cycles(600);
+    src_periodic <= 1'b0;
+    src_inject   <= 1'b0;
+    `NBK_CHECK(force_count - fired >= 2, "periodic triggers with fine time in force");
+    `NBK_CHECK_EQ(inject_count, 1, "injection with fine time in force");
+
+    mode_fine <= 1'b0;
+    fine_sync("off again", 7'd9, -1, 1'b0, 1'b0);
+    `NBK_CHECK_EQ(sync_count, 9, "syncs applied");
+  endtask
+
   initial begin
     string       name;
     int unsigned seed;
@@ -1061,6 +1179,7 @@ module nbk_timing_design_tb;
       "marker": test_marker();
       "stale":  test_stale();
       "base":   test_base();
+      "fine":   test_fine();
       default:  `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
 

@@ -18,3 +18,7 @@ TEST_timing_design_stale_ARGS := +seed=3 +test=stale +timeout=200000
 TESTS += timing_design_base
 TEST_timing_design_base_BENCH := timing_design
 TEST_timing_design_base_ARGS := +seed=4 +test=base +timeout=200000
+
+TESTS += timing_design_fine
+TEST_timing_design_fine_BENCH := timing_design
+TEST_timing_design_fine_ARGS := +seed=5 +test=fine +timeout=200000

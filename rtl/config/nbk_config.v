@@ -30,6 +30,7 @@ module nbk_config #(
     input wire [ 1:0] epoch,
     input wire [31:0] now,
     input wire        failover_event,
+    input wire        fine_active,
 
     // Register outputs
     output wire [  6:0] cfg_chip_id,
@@ -61,6 +62,8 @@ module nbk_config #(
     output wire [ 31:0] cfg_inj_time,
     output wire [ 31:0] cfg_sync_base,
     output wire [  7:0] cfg_inj_code,
+    output wire [  1:0] cfg_inj_fine,
+    output wire         cfg_fine,
     output wire [ 63:0] cfg_inj_mask,
     output wire [ 63:0] cfg_ch_enable,
     output wire [ 10:0] cfg_run_room,
@@ -72,10 +75,12 @@ module nbk_config #(
     output wire [  7:0] fe_test_pulse_level,
 
     // Channel events
-    input wire [63:0] ch_hit_event,
-    input wire [63:0] ch_drop_event,
-    input wire [63:0] ch_timeout_event,
-    input wire [63:0] ch_late_done_event,
+    input wire [ 63:0] ch_hit_event,
+    input wire [ 63:0] ch_drop_event,
+    input wire [ 63:0] ch_timeout_event,
+    input wire [ 63:0] ch_late_done_event,
+    input wire [ 63:0] fine_event,
+    input wire [127:0] fine_event_q,
 
     // Chip events
     input wire        buf_drop_event,
@@ -187,6 +192,7 @@ module nbk_config #(
       .epoch              (epoch),
       .now                (now),
       .failover_event     (failover_event),
+      .fine_active        (fine_active),
       .cfg_chip_id        (cfg_chip_id),
       .cfg_readout        (cfg_readout),
       .cfg_src_self       (cfg_src_self),
@@ -214,6 +220,8 @@ module nbk_config #(
       .cfg_inj_time       (cfg_inj_time),
       .cfg_sync_base      (cfg_sync_base),
       .cfg_inj_code       (cfg_inj_code),
+      .cfg_inj_fine       (cfg_inj_fine),
+      .cfg_fine           (cfg_fine),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
       .cfg_run_room       (cfg_run_room),
@@ -224,6 +232,8 @@ module nbk_config #(
       .ch_drop_event      (ch_drop_event),
       .ch_timeout_event   (ch_timeout_event),
       .ch_late_done_event (ch_late_done_event),
+      .fine_event         (fine_event),
+      .fine_event_q       (fine_event_q),
       .buf_drop_event     (buf_drop_event),
       .trig_accepted_event(trig_accepted_event),
       .trig_late_event    (trig_late_event),

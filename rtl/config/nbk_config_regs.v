@@ -41,6 +41,7 @@ module nbk_config_regs #(
     input wire [ 1:0] epoch,
     input wire [31:0] now,
     input wire        failover_event,
+    input wire        fine_active,
 
     // Register outputs
     output wire [  6:0] cfg_chip_id,
@@ -70,6 +71,8 @@ module nbk_config_regs #(
     output wire [ 31:0] cfg_inj_time,
     output wire [ 31:0] cfg_sync_base,
     output wire [  7:0] cfg_inj_code,
+    output wire [  1:0] cfg_inj_fine,
+    output wire         cfg_fine,
     output wire [ 63:0] cfg_inj_mask,
     output wire [ 63:0] cfg_ch_enable,
     output wire [ 10:0] cfg_run_room,
@@ -78,10 +81,12 @@ module nbk_config_regs #(
     output wire [  7:0] fe_test_pulse_level,
 
     // Channel events
-    input wire [63:0] ch_hit_event,
-    input wire [63:0] ch_drop_event,
-    input wire [63:0] ch_timeout_event,
-    input wire [63:0] ch_late_done_event,
+    input wire [ 63:0] ch_hit_event,
+    input wire [ 63:0] ch_drop_event,
+    input wire [ 63:0] ch_timeout_event,
+    input wire [ 63:0] ch_late_done_event,
+    input wire [ 63:0] fine_event,
+    input wire [127:0] fine_event_q,
 
     // Chip events
     input wire        buf_drop_event,
@@ -123,7 +128,11 @@ module nbk_config_regs #(
   localparam integer MODE_CROSS = 3;
   localparam integer MODE_PERIODIC = 4;
   localparam integer MODE_INJECT = 5;
-  localparam integer MODE_W = 6;
+  localparam integer MODE_FINE = NBK_MODE_FINE;
+  localparam integer MODE_FINE_ACTIVE = NBK_MODE_FINE_ACTIVE;
+  localparam integer MODE_W = MODE_FINE + 1;
+  localparam integer INJ_CODE_W = NBK_INJ_CODE_FINE_HI + 1;
+  localparam integer FINE_CHANNEL_W = NBK_FINE_SELECT_CHANNEL_HI + 1;
   localparam integer ROUTE_MASK_LO = 0;
   localparam integer ROUTE_HOLD = 8;
   localparam integer ROUTE_UPSTREAM_LO = 12;
@@ -156,15 +165,17 @@ module nbk_config_regs #(
   // Address blocks
   localparam integer CHANNEL_READ_W = 2;
   localparam integer CHIP_READ_W = 3;
+  localparam integer FINE_READ_W = 2;
   localparam integer PORT_INDEX_W = 4;
   localparam [31:0] PORT_BLOCK_SIZE = NBK_NUM_PORTS * NBK_PORT_REG_STRIDE;
   localparam [31:0] TRIM_BLOCK_SIZE = TRIM_REGS;
 
   // Where the read value of the reply comes from
-  localparam [1:0] SOURCE_LOCAL = 2'd0;
-  localparam [1:0] SOURCE_CHANNEL = 2'd1;
-  localparam [1:0] SOURCE_CHIP = 2'd2;
-  localparam [1:0] SOURCE_PORT = 2'd3;
+  localparam [2:0] SOURCE_LOCAL = 3'd0;
+  localparam [2:0] SOURCE_CHANNEL = 3'd1;
+  localparam [2:0] SOURCE_CHIP = 3'd2;
+  localparam [2:0] SOURCE_PORT = 3'd3;
+  localparam [2:0] SOURCE_FINE = 3'd4;
 
   // Channel bits of a reduced build. The bits of channels that are not built
   // stay 0, so synthesis removes their flops.
@@ -211,7 +222,7 @@ module nbk_config_regs #(
   reg [NBK_TIME_W-1:0] period_reg;
   reg [NBK_TIME_W-1:0] inj_time_reg;
   reg [NBK_TIME_W-1:0] sync_base_reg;
-  reg [NBK_CODE_W-1:0] inj_code_reg;
+  reg [INJ_CODE_W-1:0] inj_code_reg;
   reg [NBK_NUM_CHANNELS-1:0] inj_mask_reg;
   reg [NBK_NUM_CHANNELS-1:0] ch_enable_reg;
   reg [TEST_PULSE_W-1:0] test_pulse_reg;
@@ -220,6 +231,8 @@ module nbk_config_regs #(
   reg [NBK_REG_W-1:0] trim_reg[0:TRIM_REGS-1];
   wire [NBK_REG_W-1:0] trim_mask[0:TRIM_REGS-1];
   reg [NBK_CHANNEL_W-1:0] ch_select_reg;
+  reg [FINE_CHANNEL_W-1:0] fine_channel_reg;
+  reg fine_all_reg;
   reg failover_seen_reg;
   reg upstream_valid_reg;
 
@@ -242,21 +255,25 @@ module nbk_config_regs #(
       status_addr[CHANNEL_READ_W-1:0] - NBK_REG_CH_HITS[CHANNEL_READ_W-1:0];
   wire [CHIP_READ_W-1:0] chip_read_index =
       status_addr[CHIP_READ_W-1:0] - NBK_REG_BUF_DROPS[CHIP_READ_W-1:0];
+  wire [FINE_READ_W-1:0] fine_read_index =
+      status_addr[FINE_READ_W-1:0] - NBK_REG_FINE_COUNT_BASE[FINE_READ_W-1:0];
 
   // Status read data
   wire [NBK_REG_W-1:0] hold_refused_count;
   wire [NBK_REG_W-1:0] channel_read_data;
   wire [NBK_REG_W-1:0] chip_read_data;
+  wire [NBK_REG_W-1:0] fine_read_data;
   wire [NBK_REG_W-1:0] port_read_data[0:NBK_NUM_PORTS-1];
-  reg [1:0] answer_source_reg;
+  reg [2:0] answer_source_reg;
   reg [NBK_PORT_W-1:0] answer_port_number_reg;
 
   // Execution
   reg [NBK_REG_W-1:0] read_value;
   reg [NBK_REG_W-1:0] write_mask;
+  reg [NBK_REG_W-1:0] read_only_mask;
   reg [2:0] write_kind;
   reg address_known;
-  reg [1:0] read_source;
+  reg [2:0] read_source;
   reg [NBK_REG_W-1:0] route_written;
   reg [NBK_REG_W-1:0] port_mode_written;
 
@@ -301,6 +318,21 @@ module nbk_config_regs #(
       .read_data         (channel_read_data)
   );
 
+  // Code-density counters
+  nbk_config_fine_status #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_fine_status (
+      .clk           (clk),
+      .rst           (rst),
+      .clear         (status_clear),
+      .fine_event    (fine_event),
+      .fine_event_q  (fine_event_q),
+      .select_channel(fine_channel_reg),
+      .select_all    (fine_all_reg),
+      .read_index    (fine_read_index),
+      .read_data     (fine_read_data)
+  );
+
   // Port counters
   generate
     for (port = 0; port < NBK_NUM_PORTS; port = port + 1) begin : g_port
@@ -334,11 +366,12 @@ module nbk_config_regs #(
 
   // Read view and write kind of the addressed register
   always @* begin
-    read_value    = {NBK_REG_W{1'b0}};
-    write_mask    = {NBK_REG_W{1'b0}};
-    write_kind    = WRITE_IGNORED;
-    address_known = 1'b1;
-    read_source   = SOURCE_LOCAL;
+    read_value     = {NBK_REG_W{1'b0}};
+    write_mask     = {NBK_REG_W{1'b0}};
+    read_only_mask = {NBK_REG_W{1'b0}};
+    write_kind     = WRITE_IGNORED;
+    address_known  = 1'b1;
+    read_source    = SOURCE_LOCAL;
 
     case (execute_addr)
       NBK_REG_ID_CODE: read_value = NBK_ID_CODE_VALUE;
@@ -348,9 +381,11 @@ module nbk_config_regs #(
         write_kind                    = WRITE_PLAIN;
       end
       NBK_REG_MODE: begin
-        read_value[MODE_W-1:0] = mode_reg;
-        write_mask[MODE_W-1:0] = {MODE_W{1'b1}};
-        write_kind             = WRITE_PLAIN;
+        read_value[MODE_W-1:0]           = mode_reg;
+        read_value[MODE_FINE_ACTIVE]     = fine_active;
+        write_mask[MODE_W-1:0]           = {MODE_W{1'b1}};
+        read_only_mask[MODE_FINE_ACTIVE] = 1'b1;
+        write_kind                       = WRITE_PLAIN;
       end
       NBK_REG_ACTION: write_kind = WRITE_ACTION;
       NBK_REG_ROUTE: begin
@@ -445,8 +480,8 @@ module nbk_config_regs #(
         write_kind = WRITE_PLAIN;
       end
       NBK_REG_INJ_CODE: begin
-        read_value[NBK_CODE_W-1:0] = inj_code_reg;
-        write_mask[NBK_CODE_W-1:0] = {NBK_CODE_W{1'b1}};
+        read_value[INJ_CODE_W-1:0] = inj_code_reg;
+        write_mask[INJ_CODE_W-1:0] = {INJ_CODE_W{1'b1}};
         write_kind                 = WRITE_PLAIN;
       end
       NBK_REG_INJ_MASK_LO: begin
@@ -497,11 +532,21 @@ module nbk_config_regs #(
         write_mask[NBK_CHANNEL_W-1:0] = {NBK_CHANNEL_W{1'b1}};
         write_kind                    = WRITE_PLAIN;
       end
+      NBK_REG_FINE_SELECT: begin
+        read_value[FINE_CHANNEL_W-1:0]  = fine_channel_reg;
+        read_value[NBK_FINE_SELECT_ALL] = fine_all_reg;
+        write_mask[FINE_CHANNEL_W-1:0]  = {FINE_CHANNEL_W{1'b1}};
+        write_mask[NBK_FINE_SELECT_ALL] = 1'b1;
+        write_kind                      = WRITE_PLAIN;
+      end
       NBK_REG_CH_HITS, NBK_REG_CH_DROPS, NBK_REG_CH_TIMEOUTS, NBK_REG_CH_LATE_DONE:
       read_source = SOURCE_CHANNEL;
       NBK_REG_BUF_DROPS, NBK_REG_TRIG_ACCEPTED, NBK_REG_TRIG_LATE, NBK_REG_TRIG_BUSY,
           NBK_REG_TRIG_MISSED, NBK_REG_SYNC_COUNT, NBK_REG_STALE, NBK_REG_LAST_DELTA:
       read_source = SOURCE_CHIP;
+      NBK_REG_FINE_COUNT_BASE, NBK_REG_FINE_COUNT_BASE + 8'd1, NBK_REG_FINE_COUNT_BASE + 8'd2,
+          NBK_REG_FINE_COUNT_BASE + 8'd3:
+      read_source = SOURCE_FINE;
       default: begin
         if (in_trim_block) begin
           read_value = trim_reg[trim_index];
@@ -546,7 +591,7 @@ module nbk_config_regs #(
     reply_data = read_value;
     if (execute_write) begin
       case (write_kind)
-        WRITE_PLAIN:      reply_data = execute_wdata & write_mask;
+        WRITE_PLAIN:      reply_data = (execute_wdata & write_mask) | (read_value & read_only_mask);
         WRITE_ROUTE:      reply_data = route_written;
         WRITE_CMD_ENABLE: reply_data = {{(NBK_REG_W - NBK_NUM_PORTS) {1'b0}}, cmd_enable_next};
         WRITE_PORT_MODE:  reply_data = port_mode_written;
@@ -571,6 +616,7 @@ module nbk_config_regs #(
       SOURCE_CHANNEL: status_data = channel_read_data;
       SOURCE_CHIP:    status_data = chip_read_data;
       SOURCE_PORT:    status_data = port_read_data[answer_port_number_reg];
+      SOURCE_FINE:    status_data = fine_read_data;
       default:        status_data = {NBK_REG_W{1'b0}};
     endcase
   end
@@ -597,13 +643,15 @@ module nbk_config_regs #(
       period_reg         <= NBK_RST_PERIOD;
       inj_time_reg       <= {NBK_TIME_W{1'b0}};
       sync_base_reg      <= {NBK_TIME_W{1'b0}};
-      inj_code_reg       <= {NBK_CODE_W{1'b0}};
+      inj_code_reg       <= {INJ_CODE_W{1'b0}};
       inj_mask_reg       <= {NBK_NUM_CHANNELS{1'b0}};
       ch_enable_reg      <= {NBK_RST_CH_ENABLE, NBK_RST_CH_ENABLE} & BUILT_CHANNELS;
       test_pulse_reg     <= {TEST_PULSE_W{1'b0}};
       run_room_reg       <= NBK_RST_RUN_ROOM[RUN_ROOM_W-1:0];
       scratch_reg        <= {NBK_REG_W{1'b0}};
       ch_select_reg      <= {NBK_CHANNEL_W{1'b0}};
+      fine_channel_reg   <= {FINE_CHANNEL_W{1'b0}};
+      fine_all_reg       <= 1'b0;
     end else if (write_fire) begin
       case (execute_addr)
         NBK_REG_CHIP_ID:        chip_id_reg <= execute_wdata[NBK_CHIP_ID_W-1:0];
@@ -627,7 +675,7 @@ module nbk_config_regs #(
         NBK_REG_PERIOD:         period_reg <= execute_wdata;
         NBK_REG_INJ_TIME:       inj_time_reg <= execute_wdata;
         NBK_REG_SYNC_BASE:      sync_base_reg <= execute_wdata;
-        NBK_REG_INJ_CODE:       inj_code_reg <= execute_wdata[NBK_CODE_W-1:0];
+        NBK_REG_INJ_CODE:       inj_code_reg <= execute_wdata[INJ_CODE_W-1:0];
         NBK_REG_INJ_MASK_LO:    inj_mask_reg[0+:NBK_REG_W] <= execute_wdata & write_mask;
         NBK_REG_INJ_MASK_HI:    inj_mask_reg[NBK_REG_W+:NBK_REG_W] <= execute_wdata & write_mask;
         NBK_REG_CH_ENABLE_LO:   ch_enable_reg[0+:NBK_REG_W] <= execute_wdata & write_mask;
@@ -636,6 +684,10 @@ module nbk_config_regs #(
         NBK_REG_RUN_ROOM:       run_room_reg <= execute_wdata[RUN_ROOM_W-1:0];
         NBK_REG_SCRATCH:        scratch_reg <= execute_wdata;
         NBK_REG_CH_SELECT:      ch_select_reg <= execute_wdata[NBK_CHANNEL_W-1:0];
+        NBK_REG_FINE_SELECT: begin
+          fine_channel_reg <= execute_wdata[FINE_CHANNEL_W-1:0];
+          fine_all_reg     <= execute_wdata[NBK_FINE_SELECT_ALL];
+        end
         default:                ;
       endcase
     end
@@ -715,7 +767,9 @@ module nbk_config_regs #(
   assign cfg_period          = period_reg;
   assign cfg_inj_time        = inj_time_reg;
   assign cfg_sync_base       = sync_base_reg;
-  assign cfg_inj_code        = inj_code_reg;
+  assign cfg_inj_code        = inj_code_reg[NBK_CODE_W-1:0];
+  assign cfg_inj_fine        = inj_code_reg[NBK_INJ_CODE_FINE_LO+:NBK_FINE_W];
+  assign cfg_fine            = mode_reg[MODE_FINE];
   assign cfg_inj_mask        = inj_mask_reg;
   assign cfg_ch_enable       = ch_enable_reg;
   assign cfg_run_room        = run_room_reg;

@@ -5,7 +5,8 @@
 // at edge L = e + 3 with t(L) = base + age + (r(L) - a) mod 2^16, where base is
 // the sync_base input of cycle e, and the new epoch,
 // sync_load, the sync marker and delta = t(L) - (t(L-1) + 1) all show from
-// cycle L. A TRIG reported in cycle e leaves on m_trig in cycle x = e + 3 with
+// cycle L. The mode_fine input of cycle e goes into force as fine_active at
+// the same edge, and every time copy carries the value in force beside it. A TRIG reported in cycle e leaves on m_trig in cycle x = e + 3 with
 // T = t(x) - age - (r(x) - a) mod 2^16, in the time base of cycle x. A
 // PROBE_REPLY reported in cycle e sets the port's delay from cycle e + 2 to
 // (r(reply arrival) - r(probe commit) - turnaround - far drift - own drift at
@@ -18,12 +19,16 @@ module nbk_timing (
     res_time,
     edge_time,
     edge_epoch,
+    edge_fine,
     force_fire,
     force_time,
     force_epoch,
+    force_fine,
     inject_fire,
     inject_time,
     inject_epoch,
+    inject_fine,
+    fine_active,
     m_tmark_valid,
     m_tmark_stamp,
     m_tmark_epoch,
@@ -62,6 +67,7 @@ module nbk_timing (
     inj_time,
     src_inject,
     sync_base,
+    mode_fine,
     m_sync_valid,
     m_sync_ready,
     m_sync_age,
@@ -104,14 +110,20 @@ module nbk_timing (
   output wire [RES_W-1:0] res_time;
   output wire [TIME_W-1:0] edge_time;
   output wire [EPOCH_W-1:0] edge_epoch;
+  output wire edge_fine;
 
   // Periodic and injection triggers
   output wire force_fire;
   output wire [TIME_W-1:0] force_time;
   output wire [EPOCH_W-1:0] force_epoch;
+  output wire force_fine;
   output wire inject_fire;
   output wire [TIME_W-1:0] inject_time;
   output wire [EPOCH_W-1:0] inject_epoch;
+  output wire inject_fine;
+
+  // MODE.fine in force
+  output wire fine_active;
 
   // Markers
   output wire m_tmark_valid;
@@ -160,6 +172,7 @@ module nbk_timing (
   input wire [TIME_W-1:0] inj_time;
   input wire src_inject;
   input wire [TIME_W-1:0] sync_base;
+  input wire mode_fine;
 
   // Transmitter requests
   output wire [PORTS-1:0] m_sync_valid;
@@ -202,9 +215,12 @@ module nbk_timing (
   reg     [      EPOCH_W-1:0] edge_delay_epoch_reg;
   reg     [       TIME_W-1:0] edge_time_reg;
   reg     [      EPOCH_W-1:0] edge_epoch_reg;
+  reg                         edge_delay_fine_reg;
+  reg                         edge_fine_reg;
 
   // Sync load
   reg     [       TIME_W-1:0] base_reg;
+  reg                         fine_base_reg;
   wire                        sync_accept;
   wire    [         ID_W-1:0] sync_seq;
   wire    [      VALUE_W-1:0] sync_age;
@@ -212,6 +228,8 @@ module nbk_timing (
   reg                         load_pending_reg;
   reg     [       TIME_W-1:0] load_value_reg;
   reg     [         ID_W-1:0] load_seq_reg;
+  reg                         load_fine_reg;
+  reg                         fine_active_reg;
   reg                         sync_load_reg;
   reg     [       TIME_W-1:0] delta_reg;
   reg     [         ID_W-1:0] smark_seq_reg;
@@ -361,6 +379,9 @@ module nbk_timing (
       edge_delay_epoch_reg <= {EPOCH_W{1'b0}};
       edge_time_reg        <= {TIME_W{1'b0}};
       edge_epoch_reg       <= {EPOCH_W{1'b0}};
+      fine_active_reg      <= 1'b0;
+      edge_delay_fine_reg  <= 1'b0;
+      edge_fine_reg        <= 1'b0;
     end else begin
       now_reg              <= now_next;
       epoch_reg            <= epoch_next;
@@ -369,11 +390,17 @@ module nbk_timing (
       edge_delay_epoch_reg <= epoch_reg;
       edge_time_reg        <= edge_delay_reg;
       edge_epoch_reg       <= edge_delay_epoch_reg;
+      if (load_pending_reg) begin
+        fine_active_reg <= load_fine_reg;
+      end
+      edge_delay_fine_reg <= fine_active_reg;
+      edge_fine_reg       <= edge_delay_fine_reg;
     end
   end
 
-  // Sync load value, then the jump. SYNC_BASE is registered here, away from
-  // the configuration unit, and added in the same step as the age.
+  // Sync load value, then the jump. SYNC_BASE and MODE.fine are registered
+  // here, away from the configuration unit, and SYNC_BASE is added in the
+  // same step as the age.
   wire [RES_W-1:0] sync_elapsed = res_reg + LAND_AHEAD - sync_arrival;
   wire [  TIME_W-1:0] sync_land =
       base_reg + {{(TIME_W - VALUE_W) {1'b0}}, sync_age} +
@@ -381,9 +408,11 @@ module nbk_timing (
 
   always @(posedge clk) begin
     if (rst) begin
-      base_reg <= {TIME_W{1'b0}};
+      base_reg      <= {TIME_W{1'b0}};
+      fine_base_reg <= 1'b0;
     end else begin
-      base_reg <= sync_base;
+      base_reg      <= sync_base;
+      fine_base_reg <= mode_fine;
     end
   end
 
@@ -392,6 +421,7 @@ module nbk_timing (
       load_pending_reg <= 1'b0;
       load_value_reg   <= {TIME_W{1'b0}};
       load_seq_reg     <= {ID_W{1'b0}};
+      load_fine_reg    <= 1'b0;
       sync_load_reg    <= 1'b0;
       delta_reg        <= {TIME_W{1'b0}};
       smark_seq_reg    <= {ID_W{1'b0}};
@@ -400,6 +430,7 @@ module nbk_timing (
       if (sync_accept) begin
         load_value_reg <= sync_land;
         load_seq_reg   <= sync_seq;
+        load_fine_reg  <= fine_base_reg;
       end
 
       sync_load_reg <= load_pending_reg;
@@ -517,13 +548,17 @@ module nbk_timing (
   assign res_time          = res_reg;
   assign edge_time         = edge_time_reg;
   assign edge_epoch        = edge_epoch_reg;
+  assign edge_fine         = edge_fine_reg;
+  assign fine_active       = fine_active_reg;
 
   assign force_fire        = force_reg;
   assign force_time        = now_reg;
   assign force_epoch       = epoch_reg;
+  assign force_fine        = fine_active_reg;
   assign inject_fire       = inject_reg;
   assign inject_time       = now_reg;
   assign inject_epoch      = epoch_reg;
+  assign inject_fine       = fine_active_reg;
 
   assign m_tmark_valid     = marker_reg && !rst;
   assign m_tmark_stamp     = {now_reg[TIME_W-1:BLOCK_LO], {BLOCK_LO{1'b0}}};

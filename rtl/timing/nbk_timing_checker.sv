@@ -7,13 +7,18 @@ module nbk_timing_checker (
     input logic [15:0] res_time,
     input logic [31:0] edge_time,
     input logic [ 1:0] edge_epoch,
+    input logic        edge_fine,
     input logic        force_fire,
     input logic [31:0] force_time,
     input logic [ 1:0] force_epoch,
+    input logic        force_fine,
     input logic        inject_fire,
     input logic [31:0] inject_time,
     input logic [ 1:0] inject_epoch,
+    input logic        inject_fine,
     input logic [31:0] inj_time,
+    input logic        mode_fine,
+    input logic        fine_active,
     input logic        m_tmark_valid,
     input logic [31:0] m_tmark_stamp,
     input logic [ 1:0] m_tmark_epoch,
@@ -86,6 +91,45 @@ module nbk_timing_checker (
       epoch, 2
   ))
   else $error("nbk_timing: edge_time %h is not the tile time two cycles back", edge_time);
+
+  // Fine time in force, taken at the load from MODE.fine three cycles before
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst
+  ) && !sync_load |-> fine_active == $past(
+      fine_active
+  ))
+  else $error("nbk_timing: fine_active changed without a sync load");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst, 1
+  ) && $past(
+      !rst, 2
+  ) && $past(
+      !rst, 3
+  ) && sync_load |-> fine_active == $past(
+      mode_fine, 3
+  ))
+  else
+    $error(
+        "nbk_timing: fine_active %b at the load, MODE.fine was %b three cycles before",
+        fine_active,
+        $past(
+            mode_fine, 3
+        )
+    );
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst, 1
+  ) && $past(
+      !rst, 2
+  ) |-> edge_fine == $past(
+      fine_active, 2
+  ))
+  else $error("nbk_timing: edge_fine %b is not fine_active two cycles back", edge_fine);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      force_fine == fine_active && inject_fine == fine_active)
+  else $error("nbk_timing: periodic or injection fine bit differs from fine_active");
 
   // Markers
   assert property (@(posedge clk) disable iff (rst || !reset_seen) now[MARKER_SHIFT-1:0] == '0 |-> m_tmark_valid)
@@ -184,13 +228,18 @@ bind nbk_timing nbk_timing_checker u_timing_checker (
     .res_time         (res_time),
     .edge_time        (edge_time),
     .edge_epoch       (edge_epoch),
+    .edge_fine        (edge_fine),
     .force_fire       (force_fire),
     .force_time       (force_time),
     .force_epoch      (force_epoch),
+    .force_fine       (force_fine),
     .inject_fire      (inject_fire),
     .inject_time      (inject_time),
     .inject_epoch     (inject_epoch),
+    .inject_fine      (inject_fine),
     .inj_time         (inj_time),
+    .mode_fine        (mode_fine),
+    .fine_active      (fine_active),
     .m_tmark_valid    (m_tmark_valid),
     .m_tmark_stamp    (m_tmark_stamp),
     .m_tmark_epoch    (m_tmark_epoch),

@@ -7,6 +7,7 @@ module nbk_chip #(
     parameter integer NUM_CHANNELS = 64
 ) (
     input  wire                      clk,
+    input  wire [               2:0] clk_phase,
     input  wire                      rst_n,
     input  wire [  NUM_CHANNELS-1:0] disc,
     output wire [  NUM_CHANNELS-1:0] adc_start,
@@ -42,12 +43,16 @@ module nbk_chip #(
   wire [                           NBK_RES_W-1:0] res_time;
   wire [                          NBK_TIME_W-1:0] edge_time;
   wire [                         NBK_EPOCH_W-1:0] edge_epoch;
+  wire                                            edge_fine;
   wire                                            force_fire;
   wire [                          NBK_TIME_W-1:0] force_time;
   wire [                         NBK_EPOCH_W-1:0] force_epoch;
+  wire                                            force_fine;
   wire                                            inject_fire;
   wire [                          NBK_TIME_W-1:0] inject_time;
   wire [                         NBK_EPOCH_W-1:0] inject_epoch;
+  wire                                            inject_fine;
+  wire                                            fine_active;
   wire                                            tmark_valid;
   wire [                          NBK_TIME_W-1:0] tmark_stamp;
   wire [                         NBK_EPOCH_W-1:0] tmark_epoch;
@@ -195,6 +200,8 @@ module nbk_chip #(
   wire [                          NBK_TIME_W-1:0] cfg_inj_time;
   wire [                          NBK_TIME_W-1:0] cfg_sync_base;
   wire [                          NBK_CODE_W-1:0] cfg_inj_code;
+  wire [                          NBK_FINE_W-1:0] cfg_inj_fine;
+  wire                                            cfg_fine;
   wire [                   NBK_BUFFER_ADDR_W-1:0] cfg_run_room;
   wire [                               PORTS-1:0] probe_request;
   wire                                            probe_all_request;
@@ -210,7 +217,7 @@ module nbk_chip #(
   // Channels and hit path
   wire [                        NUM_CHANNELS-1:0] head_valid;
   wire [                        NUM_CHANNELS-1:0] head_ready;
-  wire [              NUM_CHANNELS*NBK_ENT_W-1:0] head_data;
+  wire [         NUM_CHANNELS*NBK_ENT_FINE_W-1:0] head_data;
   wire [                        NUM_CHANNELS-1:0] ch_hit_event;
   wire [                        NUM_CHANNELS-1:0] ch_drop_event;
   wire [                        NUM_CHANNELS-1:0] ch_timeout_event;
@@ -220,6 +227,10 @@ module nbk_chip #(
   wire [                    NBK_NUM_CHANNELS-1:0] ch_drop_count_event;
   wire [                    NBK_NUM_CHANNELS-1:0] ch_timeout_count_event;
   wire [                    NBK_NUM_CHANNELS-1:0] ch_late_done_count_event;
+  wire [                        NUM_CHANNELS-1:0] fine_event;
+  wire [             NUM_CHANNELS*NBK_FINE_W-1:0] fine_event_q;
+  wire [                    NBK_NUM_CHANNELS-1:0] fine_count_event;
+  wire [         NBK_NUM_CHANNELS*NBK_FINE_W-1:0] fine_count_event_q;
   wire                                            merge_valid;
   wire [                           NBK_REC_W-1:0] merge_data;
   wire [                          NBK_TIME_W-1:0] low_water;
@@ -266,12 +277,16 @@ module nbk_chip #(
       .res_time          (res_time),
       .edge_time         (edge_time),
       .edge_epoch        (edge_epoch),
+      .edge_fine         (edge_fine),
       .force_fire        (force_fire),
       .force_time        (force_time),
       .force_epoch       (force_epoch),
+      .force_fine        (force_fine),
       .inject_fire       (inject_fire),
       .inject_time       (inject_time),
       .inject_epoch      (inject_epoch),
+      .inject_fine       (inject_fine),
+      .fine_active       (fine_active),
       .m_tmark_valid     (tmark_valid),
       .m_tmark_stamp     (tmark_stamp),
       .m_tmark_epoch     (tmark_epoch),
@@ -310,6 +325,7 @@ module nbk_chip #(
       .inj_time          (cfg_inj_time),
       .src_inject        (cfg_src_inject),
       .sync_base         (cfg_sync_base),
+      .mode_fine         (cfg_fine),
       .m_sync_valid      (kg_sync_valid),
       .m_sync_ready      (kg_sync_ready),
       .m_sync_age        (kg_sync_age),
@@ -529,13 +545,18 @@ module nbk_chip #(
       assign ch_drop_count_event[NBK_NUM_CHANNELS-1:NUM_CHANNELS]      = {(NBK_NUM_CHANNELS - NUM_CHANNELS) {1'b0}};
       assign ch_timeout_count_event[NBK_NUM_CHANNELS-1:NUM_CHANNELS]   = {(NBK_NUM_CHANNELS - NUM_CHANNELS) {1'b0}};
       assign ch_late_done_count_event[NBK_NUM_CHANNELS-1:NUM_CHANNELS] = {(NBK_NUM_CHANNELS - NUM_CHANNELS) {1'b0}};
+      assign fine_count_event[NBK_NUM_CHANNELS-1:NUM_CHANNELS]         = {(NBK_NUM_CHANNELS - NUM_CHANNELS) {1'b0}};
+      assign fine_count_event_q[NBK_NUM_CHANNELS*NBK_FINE_W-1:NUM_CHANNELS*NBK_FINE_W] =
+          {((NBK_NUM_CHANNELS - NUM_CHANNELS) * NBK_FINE_W) {1'b0}};
     end
   endgenerate
 
-  assign ch_hit_count_event[NUM_CHANNELS-1:0]       = ch_hit_event;
-  assign ch_drop_count_event[NUM_CHANNELS-1:0]      = ch_drop_event;
-  assign ch_timeout_count_event[NUM_CHANNELS-1:0]   = ch_timeout_event;
-  assign ch_late_done_count_event[NUM_CHANNELS-1:0] = ch_late_done_event;
+  assign ch_hit_count_event[NUM_CHANNELS-1:0]            = ch_hit_event;
+  assign ch_drop_count_event[NUM_CHANNELS-1:0]           = ch_drop_event;
+  assign ch_timeout_count_event[NUM_CHANNELS-1:0]        = ch_timeout_event;
+  assign ch_late_done_count_event[NUM_CHANNELS-1:0]      = ch_late_done_event;
+  assign fine_count_event[NUM_CHANNELS-1:0]              = fine_event;
+  assign fine_count_event_q[NUM_CHANNELS*NBK_FINE_W-1:0] = fine_event_q;
 
   // Configuration and status
   nbk_config #(
@@ -563,6 +584,7 @@ module nbk_chip #(
       .epoch              (epoch),
       .now                (now),
       .failover_event     (failover_event),
+      .fine_active        (fine_active),
       .cfg_chip_id        (cfg_chip_id),
       .cfg_readout        (cfg_readout),
       .cfg_src_self       (cfg_src_self),
@@ -592,6 +614,8 @@ module nbk_chip #(
       .cfg_inj_time       (cfg_inj_time),
       .cfg_sync_base      (cfg_sync_base),
       .cfg_inj_code       (cfg_inj_code),
+      .cfg_inj_fine       (cfg_inj_fine),
+      .cfg_fine           (cfg_fine),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
       .cfg_run_room       (cfg_run_room),
@@ -605,6 +629,8 @@ module nbk_chip #(
       .ch_drop_event      (ch_drop_count_event),
       .ch_timeout_event   (ch_timeout_count_event),
       .ch_late_done_event (ch_late_done_count_event),
+      .fine_event         (fine_count_event),
+      .fine_event_q       (fine_count_event_q),
       .buf_drop_event     (buf_drop_event),
       .trig_accepted_event(trig_accepted_event),
       .trig_late_event    (trig_late_event),
@@ -641,6 +667,7 @@ module nbk_chip #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_channel_array (
       .clk                (clk),
+      .clk_phase          (clk_phase),
       .rst                (rst),
       .disc               (disc),
       .adc_start          (adc_start),
@@ -653,18 +680,22 @@ module nbk_chip #(
       .src_inject         (cfg_src_inject),
       .inj_mask           (cfg_inj_mask[NUM_CHANNELS-1:0]),
       .inj_code           (cfg_inj_code),
+      .inj_fine           (cfg_inj_fine),
       .samples            (cfg_samples),
       .holdoff            (cfg_holdoff),
       .conv_timeout       (cfg_conv_timeout),
       .horizon            (cfg_horizon),
       .edge_time          (edge_time),
       .edge_epoch         (edge_epoch),
+      .edge_fine          (edge_fine),
       .force_fire         (force_fire),
       .force_time         (force_time),
       .force_epoch        (force_epoch),
+      .force_fine         (force_fine),
       .inject_fire        (inject_fire),
       .inject_time        (inject_time),
       .inject_epoch       (inject_epoch),
+      .inject_fine        (inject_fine),
       .m_head_valid       (head_valid),
       .m_head_ready       (head_ready),
       .m_head_data        (head_data),
@@ -672,7 +703,9 @@ module nbk_chip #(
       .drop_event         (ch_drop_event),
       .timeout_event      (ch_timeout_event),
       .late_done_event    (ch_late_done_event),
-      .run_saturated_event(ch_run_saturated_event)
+      .run_saturated_event(ch_run_saturated_event),
+      .fine_event         (fine_event),
+      .fine_event_q       (fine_event_q)
   );
 
   // Merge
