@@ -1,10 +1,28 @@
-# Timing constraints of nbk_chip and of its units, one 64 MHz core clock
+# Timing constraints of nbk_chip and of its units, a 64 MHz core clock and
+# its three phases
 
 set clk_period 15.625
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 0.25 [get_clocks clk]
-set_clock_uncertainty -hold 0.05 [get_clocks clk]
+
+# Phase clocks
+# clk_phase[p-1] is clk delayed by p quarters of a period, from a DLL locked
+# to clk, so each phase is a clock of the same period whose rising edge
+# comes p x 3.906 ns after that of clk. Only rising edges are used, and the
+# falling edge is put half a period later. The crossings from the phase flops
+# into clk are timed against these clocks and never cut. A unit laid out
+# alone without these pins has clk alone.
+for {set phase 1} {$phase <= 3} {incr phase} {
+  set port [get_ports -quiet "clk_phase\[[expr {$phase - 1}]\]"]
+  if {[llength $port] > 0} {
+    set rise [expr {$phase * $clk_period / 4.0}]
+    create_clock -name clk_phase$phase -period $clk_period \
+      -waveform [list $rise [expr {$rise + $clk_period / 2.0}]] $port
+  }
+}
+
+set_clock_uncertainty -setup 0.25 [all_clocks]
+set_clock_uncertainty -hold 0.05 [all_clocks]
 
 # Chip pins
 # Inputs arrive between 0.5 ns and 3.0 ns after the clock edge. Outputs must
@@ -154,7 +172,8 @@ set_load 0.02 [all_outputs]
 # Asynchronous inputs
 # rst_n only reaches the reset synchronizer, which asserts at once and
 # releases on the clock. disc and link_rx are sampled by two-flop
-# synchronizers. Paths from these pins to the first stage are never timed.
+# synchronizers, disc on clk and on every phase clock. Paths from these pins
+# to the first stage are never timed.
 # A unit laid out alone may lack these pins.
 set reset_pins [get_ports -quiet rst_n]
 set async_pins [get_ports -quiet {disc link_rx}]

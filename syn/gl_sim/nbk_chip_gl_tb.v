@@ -43,6 +43,8 @@ module nbk_chip_gl_tb;
 
   reg                   clk;
   reg                   rst_n;
+  // Fine time stays off in this test, so the phases are held low
+  wire [           2:0] clk_phase = 3'b000;
   reg  [  CHANNELS-1:0] disc;
   reg  [  CHANNELS-1:0] adc_done;
   reg  [CHANNELS*8-1:0] adc_code;
@@ -63,6 +65,7 @@ module nbk_chip_gl_tb;
   nbk_chip dut (
 `endif
       .clk                (clk),
+      .clk_phase          (clk_phase),
       .rst_n              (rst_n),
       .disc               (disc),
       .adc_start          (adc_start),
