@@ -54,11 +54,6 @@ module nbk_config_design_tb;
   localparam int LINK_RESET_CYCLES = 64;
   localparam int HELD_REPLIES = 4;
 
-  // A code-density counter holds the fine_event pulses up to three cycles
-  // before the cycle in which a read executes, two cycles behind the other
-  // counters.
-  localparam int FINE_READ_LAG = 2;
-
   // Test control
   longint unsigned cycle = 0;
 
@@ -334,7 +329,6 @@ module nbk_config_design_tb;
   int unsigned           port_count                [  4] [16];
   int unsigned           channel_count             [ 64] [ 4];
   int unsigned           fine_count                [  4];
-  int unsigned           fine_past                 [FINE_READ_LAG+1] [4];
   bit                    model_failover_seen;
   bit                    model_upstream_valid_prev;
   int unsigned           model_test_left;
@@ -429,7 +423,7 @@ module nbk_config_design_tb;
       default: ;
     endcase
     if (addr >= ADDR_FINE_COUNT && addr <= ADDR_FINE_COUNT + 3) begin
-      value = fine_past[FINE_READ_LAG][addr-ADDR_FINE_COUNT];
+      value = fine_count[addr-ADDR_FINE_COUNT];
     end
     if (addr >= ADDR_CH_HITS && addr <= ADDR_CH_HITS + 3) begin
       value = channel_count[model_reg[ADDR_CH_SELECT]][addr-ADDR_CH_HITS];
@@ -639,8 +633,6 @@ module nbk_config_design_tb;
         if (clear_now) fine_count[q] = 0;
         fine_count[q] = (fine_count[q] > 32'hFFFF_FFFF - hits) ? 32'hFFFF_FFFF : fine_count[q] + hits;
       end
-      for (int i = FINE_READ_LAG; i > 0; i--) fine_past[i] = fine_past[i-1];
-      fine_past[0] = fine_count;
       model_failover_seen = (model_failover_seen && !clear_now) || failover_event;
       model_refused = saturating_add(clear_now ? 0 : model_refused, refused_now, '1);
       model_released = released_next;
@@ -1398,13 +1390,20 @@ module nbk_config_design_tb;
     read_fine_counts();
     drain();
 
-    // A read in the cycle of an event returns the old value and keeps the event
+    // A read sees the events of every cycle before its own, those still on
+    // their way to the counter included. An event in its own cycle is left
+    // out and kept for the next read.
     for (int q = 0; q < 4; q++) begin
       wait_ready_cycle();
       directed(0, ADDR_FINE_COUNT + 8'(q), 0);
-      wait_execute();
       fine_event   <= '1;
       fine_event_q <= q_pattern(q);
+      @(negedge clk);
+      s_cmd_valid  <= 1'b0;
+      fine_event   <= 64'h0000_0000_00FF_0000;
+      fine_event_q <= {64{2'(q)}};
+      @(negedge clk);
+      fine_event <= 64'h0000_0000_0000_0007;
       @(negedge clk);
       fine_event <= '0;
       direct_drive = 0;
@@ -1445,7 +1444,6 @@ module nbk_config_design_tb;
     dut.u_regs.u_fine_status.g_counter[2].count_reg = 32'hFFFF_FFBF;
     dut.u_regs.u_fine_status.g_counter[3].count_reg = 32'hFFFF_FFBE;
     fine_count = '{32'hFFFF_FFF0, 32'hFFFF_FFC0, 32'hFFFF_FFBF, 32'hFFFF_FFBE};
-    for (int i = 0; i <= FINE_READ_LAG; i++) fine_past[i] = fine_count;
     repeat (4) @(negedge clk);
     read_fine_counts();
     drain();
@@ -1505,7 +1503,6 @@ module nbk_config_design_tb;
     foreach (port_count[p, i]) port_count[p][i] = 0;
     foreach (channel_count[c, i]) channel_count[c][i] = 0;
     foreach (fine_count[q]) fine_count[q] = 0;
-    foreach (fine_past[i, q]) fine_past[i][q] = 0;
 
     repeat (5) @(posedge clk);
     @(negedge clk);

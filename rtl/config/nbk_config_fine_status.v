@@ -2,8 +2,9 @@
 // pulses by their q for the channel in FINE_SELECT or for every channel.
 // Several channels can have an event in one cycle, so each q goes through a
 // population count in two registered stages, groups of eight and then their
-// sum, before it is added to its 32-bit saturating counter. An event in
-// cycle e is therefore in its counter from cycle e + 3.
+// sum, before it is added to its 32-bit saturating counter. A read adds the
+// two stages to the counter, so it sees every event before its cycle, as a
+// read of the other counters does.
 module nbk_config_fine_status #(
     parameter integer NUM_CHANNELS = 64
 ) (
@@ -86,8 +87,7 @@ module nbk_config_fine_status #(
 
   // The clear comes from the command stage, a cycle before the clear is
   // executed in cycle x, and is delayed with the events so that it drops
-  // exactly those before cycle x. A read is not delayed and returns the
-  // events up to cycle x - 3.
+  // exactly those before cycle x and keeps those from cycle x on.
   reg clear_reg;
   reg clear_group_reg;
   reg clear_sum_reg;
@@ -105,11 +105,15 @@ module nbk_config_fine_status #(
   end
 
   // Read select
-  reg     [          COUNTERS-1:0] read_pick_reg;
-  reg     [         NBK_REG_W-1:0] read_data_reg;
-  reg     [         NBK_REG_W-1:0] picked;
-  wire    [NBK_REG_W*COUNTERS-1:0] values;
-  integer                          source;
+  reg     [                         COUNTERS-1:0] read_pick_reg;
+  reg     [                        NBK_REG_W-1:0] read_data_reg;
+  reg     [                        NBK_REG_W-1:0] picked_count;
+  reg     [                            SUM_W-1:0] picked_sum;
+  reg     [         GROUP_COUNT_W*MAX_GROUPS-1:0] picked_groups;
+  wire    [               NBK_REG_W*COUNTERS-1:0] count_values;
+  wire    [                   SUM_W*COUNTERS-1:0] sum_values;
+  wire    [GROUP_COUNT_W*MAX_GROUPS*COUNTERS-1:0] group_values;
+  integer                                         source;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -171,22 +175,35 @@ module nbk_config_fine_status #(
         end
       end
 
-      assign values[NBK_REG_W*counter+:NBK_REG_W] = count_reg;
+      assign count_values[NBK_REG_W*counter+:NBK_REG_W] = count_reg;
+      assign sum_values[SUM_W*counter+:SUM_W] = sum_reg;
+      assign group_values[GROUP_COUNT_W*MAX_GROUPS*counter+:GROUP_COUNT_W*MAX_GROUPS] =
+          group_counts;
     end
   endgenerate
 
-  // Read multiplexer
+  // Read multiplexer. A read executes at least four cycles after a clear,
+  // when the clear has reached the counters, so the stages it adds never
+  // hold events from before a clear.
   always @* begin
-    picked = {NBK_REG_W{1'b0}};
+    picked_count  = {NBK_REG_W{1'b0}};
+    picked_sum    = {SUM_W{1'b0}};
+    picked_groups = {(GROUP_COUNT_W * MAX_GROUPS) {1'b0}};
     for (source = 0; source < COUNTERS; source = source + 1) begin
       if (read_pick_reg[source]) begin
-        picked = picked | values[NBK_REG_W*source+:NBK_REG_W];
+        picked_count = picked_count | count_values[NBK_REG_W*source+:NBK_REG_W];
+        picked_sum = picked_sum | sum_values[SUM_W*source+:SUM_W];
+        picked_groups = picked_groups |
+            group_values[GROUP_COUNT_W*MAX_GROUPS*source+:GROUP_COUNT_W*MAX_GROUPS];
       end
     end
   end
 
+  wire [    SUM_W:0] pending = {1'b0, picked_sum} + {1'b0, sum_groups(picked_groups)};
+  wire [NBK_REG_W:0] read_sum = {1'b0, picked_count} + {{(NBK_REG_W - SUM_W) {1'b0}}, pending};
+
   always @(posedge clk) begin
-    read_data_reg <= picked;
+    read_data_reg <= read_sum[NBK_REG_W] ? {NBK_REG_W{1'b1}} : read_sum[NBK_REG_W-1:0];
   end
 
   assign read_data = read_data_reg;
