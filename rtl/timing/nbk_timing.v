@@ -6,7 +6,8 @@
 // the sync_base input of cycle e, and the new epoch,
 // sync_load, the sync marker and delta = t(L) - (t(L-1) + 1) all show from
 // cycle L. The mode_fine input of cycle e goes into force as fine_active at
-// the same edge, and every time copy carries the value in force beside it. A TRIG reported in cycle e leaves on m_trig in cycle x = e + 3 with
+// the same edge, and every time copy carries the value in force beside it.
+// A TRIG reported in cycle e leaves on m_trig in cycle x = e + 3 with
 // T = t(x) - age - (r(x) - a) mod 2^16, in the time base of cycle x. A
 // PROBE_REPLY reported in cycle e sets the port's delay from cycle e + 2 to
 // (r(reply arrival) - r(probe commit) - turnaround - far drift - own drift at
