@@ -72,6 +72,7 @@ module nbk_tile_tb #(
       .NUM_CHANNELS(NCH)
     ) u_chip (
       .clk(clk),
+      .clk_phase(3'b000),
       .rst_n(rst_n & chip_rst_n[k]),
       .disc(disc[k]),
       .adc_start(adc_start[k]),
