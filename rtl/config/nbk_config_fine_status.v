@@ -33,7 +33,7 @@ module nbk_config_fine_status #(
 
   // Population counts as adder trees, so that the depth grows with the log
   // of the width
-  function [GROUP_COUNT_W-1:0] count_group;
+  function automatic [GROUP_COUNT_W-1:0] count_group;
     input [GROUP_SIZE-1:0] bits;
     reg     [1:0] pairs [0:3];
     reg     [2:0] quads [0:1];
@@ -49,7 +49,7 @@ module nbk_config_fine_status #(
     end
   endfunction
 
-  function [SUM_W-1:0] sum_groups;
+  function automatic [SUM_W-1:0] sum_groups;
     input [GROUP_COUNT_W*MAX_GROUPS-1:0] counts;
     reg     [4:0] pairs [0:3];
     reg     [5:0] quads [0:1];
