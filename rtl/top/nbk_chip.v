@@ -252,6 +252,8 @@ module nbk_chip #(
   wire                                            evt_ready;
   wire [                          NBK_KIND_W-1:0] evt_kind;
   wire [                          NBK_BODY_W-1:0] evt_body;
+  wire                                            evt_fine;
+  wire [                          NBK_FINE_W-1:0] evt_q;
   wire                                            trig_accepted_event;
   wire                                            trig_late_event;
   wire                                            trig_busy_event;
@@ -490,6 +492,8 @@ module nbk_chip #(
       .s_evt_ready       (evt_ready),
       .s_evt_kind        (evt_kind),
       .s_evt_body        (evt_body),
+      .s_evt_fine        (evt_fine),
+      .s_evt_q           (evt_q),
       .s_reply_valid     (reply_valid),
       .s_reply_ready     (reply_ready),
       .s_reply_payload   (reply_payload),
@@ -780,6 +784,8 @@ module nbk_chip #(
       .m_evt_ready        (evt_ready),
       .m_evt_kind         (evt_kind),
       .m_evt_body         (evt_body),
+      .m_evt_fine         (evt_fine),
+      .m_evt_q            (evt_q),
       .trig_accepted_event(trig_accepted_event),
       .trig_late_event    (trig_late_event),
       .trig_busy_event    (trig_busy_event),
