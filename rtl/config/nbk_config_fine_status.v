@@ -24,7 +24,7 @@ module nbk_config_fine_status #(
 
   `include "nbk_defs.vh"
 
-  localparam integer COUNTERS = NBK_PHASES;
+  localparam integer COUNTERS = 1 << NBK_FINE_W;
   localparam integer GROUP_SIZE = 8;
   localparam integer GROUP_COUNT_W = 4;
   localparam integer MAX_GROUPS = NBK_NUM_CHANNELS / GROUP_SIZE;
