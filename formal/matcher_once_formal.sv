@@ -23,6 +23,7 @@ module matcher_once_formal (
   localparam int OUT_DEPTH = 4;
   localparam int PLACES = OUT_DEPTH + 5;
   localparam int EVT_W = NBK_KIND_W + NBK_BODY_W;
+  localparam int QUEUE_W = 1 + NBK_FINE_W + EVT_W;
   localparam int MARK_LO = NBK_REC_CODE_LO;
   localparam int EVT_MARK_LO = NBK_HIT_CODE_LO - 8;
   localparam logic [1:0] MARK_NONE = 2'd0;
@@ -87,6 +88,8 @@ module matcher_once_formal (
   logic                  evt_valid;
   logic [NBK_KIND_W-1:0] evt_kind;
   logic [NBK_BODY_W-1:0] evt_body;
+  logic                  evt_fine;
+  logic [NBK_FINE_W-1:0] evt_q;
   logic                  accepted_event;
   logic                  late_event;
   logic                  busy_event;
@@ -120,6 +123,8 @@ module matcher_once_formal (
       .m_evt_ready        (evt_ready),
       .m_evt_kind         (evt_kind),
       .m_evt_body         (evt_body),
+      .m_evt_fine         (evt_fine),
+      .m_evt_q            (evt_q),
       .trig_accepted_event(accepted_event),
       .trig_late_event    (late_event),
       .trig_busy_event    (busy_event),
@@ -209,7 +214,7 @@ module matcher_once_formal (
 
   always_comb begin
     for (int i = 0; i < OUT_DEPTH; i++) begin
-      logic [EVT_W-1:0] entry;
+      logic [QUEUE_W-1:0] entry;
       entry = dut.u_out_queue.slot_reg[2'(queue_head+2'(i))];
       place_hit[i] = (3'(i) < queue_count) && ((entry[EVT_W-1-:NBK_KIND_W] == NBK_KIND_HIT) ||
           (entry[EVT_W-1-:NBK_KIND_W] == NBK_KIND_TAG));
@@ -267,7 +272,8 @@ module matcher_once_formal (
 `ifdef COVER
   // Reachability: the trigger table full, a hit stamped before the tile time
   // wrapped leaving after it, tagged, a hit tagged with the multi-match flag,
-  // and both marked hits leaving
+  // a later sample of a matched fine-time hit leaving untagged in triggered
+  // mode, and both marked hits leaving
   wire [TW-1:0] evt_stamp = evt_body[NBK_HIT_STAMP_LO-8+:TW];
   wire          evt_tagged = evt_kind == NBK_KIND_TAG;
   wire          evt_multi = evt_body[NBK_HIT_MULTI-8];
@@ -277,6 +283,7 @@ module matcher_once_formal (
     if (!rst && evt_hit) begin
       cover (evt_tagged && evt_stamp > now);
       cover (evt_tagged && evt_multi);
+      cover (triggered && evt_fine && !evt_tagged);
     end
     if (!rst && second_leaves) cover (first_left_reg);
   end

@@ -2,6 +2,9 @@
 -f rtl/hitpath_back.f
 -f dv/common/checkers.f
 rtl/hitpath/nbk_matcher_checker.sv
+rtl/router/nbk_error_limiter.v
+rtl/router/nbk_packet_builder.v
+rtl/router/nbk_packet_builder_checker.sv
 +incdir+dv/common
 dv/common/nbk_tb_pkg.sv
 dv/common/nbk_tb_watchdog.sv

@@ -1,4 +1,6 @@
-// Directed tests of nbk_matcher against small models of the window and summary flag rules
+// Directed tests of nbk_matcher against small models of the window and summary flag rules.
+// The fine-time test sends the matcher's events through nbk_packet_builder and
+// checks the packets against the layouts and CRC of the specification.
 module nbk_matcher_design_tb;
 
   `include "nbk_tb.svh"
@@ -32,6 +34,9 @@ module nbk_matcher_design_tb;
   logic        m_evt_ready = 1'b1;
   logic [ 1:0] m_evt_kind;
   logic [43:0] m_evt_body;
+  logic        m_evt_fine;
+  logic [ 1:0] m_evt_q;
+  logic        evt_taken;
   logic        trig_accepted_event;
   logic        trig_late_event;
   logic        trig_busy_event;
@@ -62,14 +67,55 @@ module nbk_matcher_design_tb;
       .low_water          (now - 32'(HORIZON)),
       .low_water_epoch    (2'd0),
       .m_evt_valid        (m_evt_valid),
-      .m_evt_ready        (m_evt_ready),
+      .m_evt_ready        (evt_taken),
       .m_evt_kind         (m_evt_kind),
       .m_evt_body         (m_evt_body),
+      .m_evt_fine         (m_evt_fine),
+      .m_evt_q            (m_evt_q),
       .trig_accepted_event(trig_accepted_event),
       .trig_late_event    (trig_late_event),
       .trig_busy_event    (trig_busy_event),
       .trig_missed_event  (trig_missed_event),
       .stale_event        (stale_event)
+  );
+
+  // Packet builder behind the matcher, in the fine-time test only
+  localparam logic [6:0] CHIP_ID = 7'd3;
+
+  bit          through_builder = 1'b0;
+  logic        builder_ready;
+  logic        pkt_valid;
+  logic [63:0] pkt_data;
+  logic [ 1:0] pkt_kind;
+
+  assign evt_taken = m_evt_ready && (!through_builder || builder_ready);
+
+  nbk_packet_builder u_builder (
+      .clk               (clk),
+      .rst               (rst),
+      .chip_id           (CHIP_ID),
+      .s_evt_valid       (m_evt_valid && m_evt_ready && through_builder),
+      .s_evt_ready       (builder_ready),
+      .s_evt_kind        (m_evt_kind),
+      .s_evt_body        (m_evt_body),
+      .s_evt_fine        (m_evt_fine),
+      .s_evt_q           (m_evt_q),
+      .s_reply_valid     (1'b0),
+      .s_reply_ready     (),
+      .s_reply_payload   (41'd0),
+      .s_reply_port_valid(1'b0),
+      .s_reply_port      (2'd0),
+      .s_reply_hold_mark (1'b0),
+      .err_valid         (16'd0),
+      .err_source        (96'd0),
+      .err_count         (48'd0),
+      .m_pkt_valid       (pkt_valid),
+      .m_pkt_ready       (1'b1),
+      .m_pkt_data        (pkt_data),
+      .m_pkt_kind        (pkt_kind),
+      .m_pkt_port_valid  (),
+      .m_pkt_port        (),
+      .m_pkt_hold_mark   ()
   );
 
   logic [31:0] now_start = '0;
@@ -121,11 +167,16 @@ module nbk_matcher_design_tb;
     end
   end
 
-  // Output capture
-  logic [45:0] seen[$];
+  // Output capture: events as {fine, q, kind, body}, and packets as {kind, packet}
+  localparam int EVENT_W = 49;
+
+  logic [EVENT_W-1:0] seen   [$];
+  logic [       65:0] packets[$];
 
   always @(posedge clk) begin
-    if (!rst && m_evt_valid && m_evt_ready) seen.push_back({m_evt_kind, m_evt_body});
+    if (!rst && m_evt_valid && evt_taken)
+      seen.push_back({m_evt_fine, m_evt_q, m_evt_kind, m_evt_body});
+    if (!rst && pkt_valid) packets.push_back({pkt_kind, pkt_data});
   end
 
   function automatic logic [63:0] make_hit(int channel, logic [31:0] stamp);
@@ -185,8 +236,8 @@ module nbk_matcher_design_tb;
     int unsigned drops;
   } outcome_t;
 
-  outcome_t        outcomes        [$];
-  logic     [45:0] expected_records[$];
+  outcome_t               outcomes        [$];
+  logic     [EVENT_W-1:0] expected_records[$];
 
   // Which triggers are taken: a slot is busy while its trigger has not
   // retired; with the output held nothing retires
@@ -225,25 +276,32 @@ module nbk_matcher_design_tb;
     end
   endtask
 
-  function automatic logic [45:0] hit_event(logic [63:0] record, bit is_tagged, bit multi,
-                                            logic [2:0] tag);
+  // A matched hit stamped with fine time has only its first sample tagged.
+  // Its fine time goes beside the event.
+  function automatic logic [EVENT_W-1:0] hit_event(logic [63:0] record, bit is_tagged, bit multi,
+                                                   logic [2:0] tag);
     logic [51:0] packet = '0;
+    bit          fine = record[9];
+    logic [ 1:0] sample = record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
+    bit          tag_packet = is_tagged && !(fine && sample != 0);
     packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
     packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO]     = record[NBK_REC_STAMP_LO+:24];
     packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO]       = record[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
-    packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]   = record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
-    if (is_tagged) begin
+    packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]   = sample;
+    if (tag_packet) begin
       packet[NBK_HIT_MULTI]                   = multi;
       packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = tag;
     end
-    return {is_tagged ? NBK_KIND_TAG : NBK_KIND_HIT, packet[51:8]};
+    return {
+      fine, fine ? record[11:10] : 2'd0, tag_packet ? NBK_KIND_TAG : NBK_KIND_HIT, packet[51:8]
+    };
   endfunction
 
-  function automatic logic [45:0] ctrl_event(logic [2:0] sub, logic [40:0] payload);
+  function automatic logic [EVENT_W-1:0] ctrl_event(logic [2:0] sub, logic [40:0] payload);
     logic [51:0] packet = '0;
     packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = sub;
     packet[48:8]                          = payload;
-    return {NBK_KIND_CTRL, packet[51:8]};
+    return {3'b000, NBK_KIND_CTRL, packet[51:8]};
   endfunction
 
   task automatic model_records(logic [1:0] mode);
@@ -279,7 +337,7 @@ module nbk_matcher_design_tb;
           if (outcomes[matching[which]].id % 8 == slot) pick = matching[which];
         end
         if (pick >= 0) begin
-          outcomes[pick].hits++;
+          if (record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == 0) outcomes[pick].hits++;
           expected_records.push_back(hit_event(
                                      record, 1'b1, matching.size() > 1, outcomes[pick].id[2:0]));
         end else if (mode != NBK_READOUT_TRIGGERED) begin
@@ -310,14 +368,17 @@ module nbk_matcher_design_tb;
     end
   endtask
 
-  // Compare what left against the model
+  // Compare what left against the model. A summary must follow every
+  // packet of the hits it counts, the later untagged samples of a fine-time
+  // hit included.
   task automatic check_outputs(logic [1:0] mode, string scenario);
-    logic [45:0] others      [$];
-    int          summary_seen[int];
-    int          last_tagged [int];
+    logic [EVENT_W-1:0] others           [$];
+    int                 summary_seen     [int];
+    int                 last_tagged      [int];
+    int                 hit_trigger = -1;
     foreach (seen[index]) begin
-      logic [45:0] event_bits = seen[index];
-      logic [51:0] packet = {event_bits[43:0], 8'd0};
+      logic [EVENT_W-1:0] event_bits = seen[index];
+      logic [       51:0] packet = {event_bits[43:0], 8'd0};
       if (event_bits[45:44] == NBK_KIND_CTRL &&
           packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SUMMARY) begin
         int id = packet[NBK_SUM_ID_HI:NBK_SUM_ID_LO];
@@ -344,8 +405,15 @@ module nbk_matcher_design_tb;
         end
         `NBK_CHECK(found, $sformatf("%s summary for unexpected ID %0d", scenario, id));
       end else begin
-        if (event_bits[45:44] == NBK_KIND_TAG)
-          last_tagged[packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]] = index;
+        if (event_bits[45:44] == NBK_KIND_TAG) begin
+          hit_trigger              = packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO];
+          last_tagged[hit_trigger] = index;
+        end else if (event_bits[45:44] == NBK_KIND_HIT && event_bits[48] &&
+                     packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] != 0 && hit_trigger >= 0) begin
+          last_tagged[hit_trigger] = index;
+        end else begin
+          hit_trigger = -1;
+        end
         others.push_back(event_bits);
       end
     end
@@ -369,6 +437,7 @@ module nbk_matcher_design_tb;
     records.delete();
     triggers.delete();
     seen.delete();
+    packets.delete();
     now_start = first_now;
     repeat (3) @(posedge clk);
     readout     <= mode;
@@ -413,6 +482,97 @@ module nbk_matcher_design_tb;
     add_record(make_hit(13, 32'h810));
     add_record(make_hit(14, 32'h870));
     finish_scenario(mode, 1'b0, name, 6000);
+  endtask
+
+  // Fine time. Hits of several samples leave as one packet per sample, and
+  // a matched hit stamped with fine time has only its first sample tagged,
+  // with q in bits 13:12, while its later samples and every untagged hit
+  // stamped with fine time carry q in bits 11:10. The packets are built here
+  // from the events and the layouts of the specification, with the CRC-8 of
+  // the specification (polynomial 07 over the kind and packet bits 63:8).
+  function automatic logic [7:0] packet_crc(logic [1:0] kind, logic [63:0] packet);
+    logic [57:0] bits = {kind, packet[63:8]};
+    logic [ 7:0] crc = 8'h00;
+    for (int index = 57; index >= 0; index--) begin
+      logic feedback = crc[7] ^ bits[index];
+      crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [65:0] expected_packet(logic [EVENT_W-1:0] event_bits);
+    logic [ 1:0] kind = event_bits[45:44];
+    logic [63:0] packet = {5'd0, CHIP_ID, event_bits[43:0], 8'd0};
+    if (event_bits[48] && kind == NBK_KIND_TAG) packet[13:12] = event_bits[47:46];
+    if (event_bits[48] && kind == NBK_KIND_HIT) packet[11:8] = {event_bits[47:46], 2'b00};
+    packet[7:0] = packet_crc(kind, packet);
+    return {kind, packet};
+  endfunction
+
+  function automatic logic [63:0] fine_hit(int channel, logic [31:0] stamp, int sample,
+                                           logic [7:0] code, bit fine, int q);
+    logic [63:0] record = make_hit(channel, stamp);
+    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO]     = code;
+    record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] = 2'(sample);
+    record[11:10]                               = fine ? 2'(q) : 2'd0;
+    record[9]                                   = fine;
+    return record;
+  endfunction
+
+  task automatic add_fine_hit(int channel, logic [31:0] stamp, logic [31:0] codes, int samples,
+                              bit fine, int q);
+    for (int sample = 0; sample < samples; sample ++)
+      add_record(fine_hit(channel, stamp, sample, codes[8*sample+:8], fine, q));
+  endtask
+
+  task automatic check_packets(logic [1:0] mode, string scenario);
+    int channel_five = 0;
+    `NBK_CHECK_EQ(packets.size(), seen.size(), $sformatf("%s packets", scenario));
+    foreach (seen[index]) begin
+      if (index >= packets.size()) break;
+      `NBK_CHECK_EQ(packets[index], expected_packet(seen[index]), $sformatf(
+                    "%s packet %0d", scenario, index));
+    end
+
+    // The two packets of the example hit of the specification
+    foreach (packets[index]) begin
+      logic [1:0] kind = packets[index][65:64];
+      if (kind == NBK_KIND_CTRL || packets[index][51:46] != 6'd5) continue;
+      if (mode != NBK_READOUT_STREAM) begin
+        `NBK_CHECK_EQ(packets[index],
+                      channel_five == 0 ? {NBK_KIND_TAG, 64'h00314048D166A5F4} :
+                      {NBK_KIND_HIT, 64'h00314048D14F18E8},
+                      $sformatf("%s example packet %0d", scenario, channel_five));
+      end
+      channel_five++;
+    end
+    `NBK_CHECK_EQ(channel_five, 2, $sformatf("%s example packets", scenario));
+  endtask
+
+  // The example of the specification (chip 3, channel 5, stamp[23:0] 012345,
+  // q = 2, codes 9A and 3C, trigger 13), a four-sample and a one-sample hit
+  // with fine time and a two-sample hit without it in the same window, a
+  // drop run whose count and span set bits 11:9 of its record, untagged hits
+  // with and without fine time, and a four-sample hit with fine time that
+  // matches two triggers
+  task automatic scenario_fine(logic [1:0] mode, string name);
+    logic [31:0] stamp = 32'h0A01_2345;
+    start(stamp - 32'h300, mode);
+    through_builder <= 1'b1;
+    add_trigger(13, stamp + 10, 100);
+    add_trigger(14, stamp + 800, 100);
+    add_trigger(15, stamp + 830, 100);
+    add_fine_hit(5, stamp, 32'h0000_3C9A, 2, 1'b1, 2);
+    add_fine_hit(9, stamp + 3, 32'h4433_2211, 4, 1'b1, 3);
+    add_fine_hit(12, stamp + 5, 32'h0000_6655, 2, 1'b0, 0);
+    add_fine_hit(20, stamp + 7, 32'h0000_0077, 1, 1'b1, 0);
+    add_fine_hit(33, stamp + 400, 32'h0000_9988, 2, 1'b1, 1);
+    add_fine_hit(40, stamp + 402, 32'h0000_00AA, 1, 1'b0, 0);
+    add_record(make_run(stamp + 410, 3, 1023, 1'b0));
+    add_fine_hit(7, stamp + 810, 32'hDDCC_BBAA, 4, 1'b1, 1);
+    finish_scenario(mode, 1'b0, name, 3500);
+    check_packets(mode, name);
+    through_builder <= 1'b0;
   endtask
 
   // More than eight triggers and no hits at all
@@ -529,7 +689,7 @@ module nbk_matcher_design_tb;
     int       accepted_seen    [int];
     int       time_markers = 0;
     foreach (seen[index]) begin
-      logic [45:0] event_bits = seen[index];
+      logic [EVENT_W-1:0] event_bits = seen[index];
       logic [51:0] packet = {event_bits[43:0], 8'd0};
       bit          is_summary = event_bits[45:44] == NBK_KIND_CTRL &&
           packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SUMMARY;
@@ -663,6 +823,11 @@ module nbk_matcher_design_tb;
       end
       "flood": scenario_flood();
       "round": scenario_round();
+      "fine": begin
+        scenario_fine(NBK_READOUT_TRIGGERED, "fine triggered");
+        scenario_fine(NBK_READOUT_COMBINED, "fine combined");
+        scenario_fine(NBK_READOUT_STREAM, "fine streaming");
+      end
       default: `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

@@ -1,4 +1,5 @@
-# Trigger matcher, the designer's directed tests
+# Trigger matcher, the designer's directed tests, and the fine-time hit
+# packets through the packet builder
 
 BENCHES += matcher_design_tb
 BENCH_matcher_design_tb_F := dv/matcher_design/nbk_matcher_design_tb.f
@@ -17,3 +18,7 @@ TEST_matcher_design_flood_ARGS := +seed=2 +test=flood +timeout=200000
 TESTS += matcher_design_round
 TEST_matcher_design_round_BENCH := matcher_design_tb
 TEST_matcher_design_round_ARGS := +seed=3 +test=round +timeout=200000
+
+TESTS += matcher_design_fine
+TEST_matcher_design_fine_BENCH := matcher_design_tb
+TEST_matcher_design_fine_ARGS := +seed=4 +test=fine +timeout=200000

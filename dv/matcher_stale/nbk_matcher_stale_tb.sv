@@ -79,6 +79,8 @@ module nbk_matcher_stale_tb;
       .m_evt_ready        (evt_ready),
       .m_evt_kind         (evt_kind),
       .m_evt_body         (evt_body),
+      .m_evt_fine         (),
+      .m_evt_q            (),
       .trig_accepted_event(accepted_event),
       .trig_late_event    (late_event),
       .trig_busy_event    (busy_event),

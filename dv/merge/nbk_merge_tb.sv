@@ -34,12 +34,22 @@ module nbk_merge_tb;
   logic [                  31:0] low_water;
   logic [                   1:0] low_water_epoch;
 
+  // Heads widened to the fine-time entry, with the fine-time bits 0
+  function automatic logic [CHANNELS*NBK_ENT_FINE_W-1:0] widened(
+      logic [CHANNELS*NBK_ENT_W-1:0] data);
+    for (int c = 0; c < CHANNELS; c++) begin
+      widened[c*NBK_ENT_FINE_W+:NBK_ENT_FINE_W] = {
+        {(NBK_ENT_FINE_W - NBK_ENT_W) {1'b0}}, data[c*NBK_ENT_W+:NBK_ENT_W]
+      };
+    end
+  endfunction
+
   nbk_merge dut (
       .clk            (clk),
       .rst            (rst),
       .s_head_valid   (head_valid),
       .s_head_ready   (head_ready),
-      .s_head_data    (head_data),
+      .s_head_data    (widened(head_data)),
       .now            (now),
       .epoch          (epoch),
       .horizon        (horizon),

@@ -1,4 +1,7 @@
-// Merge smoke test: random heads on every channel, against a sorted copy
+// Merge smoke test: random heads on every channel, against a sorted copy.
+// With +fine=N, N percent of the hits carry fine time, equal stamps are
+// ordered by fine time and then channel, and +behind=N puts a drop run of the
+// same stamp right behind N percent of the hits with a nonzero fine time.
 module nbk_merge_design_tb;
 
   `include "nbk_tb.svh"
@@ -13,25 +16,25 @@ module nbk_merge_design_tb;
   nbk_tb_watchdog u_watchdog (.clk(clk));
 
   // DUT
-  logic                          rst = 1'b1;
-  logic [          CHANNELS-1:0] head_valid;
-  wire  [          CHANNELS-1:0] head_ready;
-  logic [CHANNELS*NBK_ENT_W-1:0] head_data;
-  logic [        NBK_TIME_W-1:0] now;
-  logic [       NBK_EPOCH_W-1:0] epoch;
-  logic [           NBK_H_W-1:0] horizon;
-  logic                          sync_load;
-  logic                          tmark_valid;
-  logic [        NBK_TIME_W-1:0] tmark_stamp;
-  logic [       NBK_EPOCH_W-1:0] tmark_epoch;
-  logic                          smark_valid;
-  logic [        NBK_TIME_W-1:0] smark_delta;
-  logic [     NBK_TRIG_ID_W-1:0] smark_seq;
-  logic [       NBK_EPOCH_W-1:0] smark_epoch;
-  wire                           rec_valid;
-  wire  [         NBK_REC_W-1:0] rec_data;
-  wire  [        NBK_TIME_W-1:0] low_water;
-  wire  [       NBK_EPOCH_W-1:0] low_water_epoch;
+  logic                               rst = 1'b1;
+  logic [               CHANNELS-1:0] head_valid;
+  wire  [               CHANNELS-1:0] head_ready;
+  logic [CHANNELS*NBK_ENT_FINE_W-1:0] head_data;
+  logic [             NBK_TIME_W-1:0] now;
+  logic [            NBK_EPOCH_W-1:0] epoch;
+  logic [                NBK_H_W-1:0] horizon;
+  logic                               sync_load;
+  logic                               tmark_valid;
+  logic [             NBK_TIME_W-1:0] tmark_stamp;
+  logic [            NBK_EPOCH_W-1:0] tmark_epoch;
+  logic                               smark_valid;
+  logic [             NBK_TIME_W-1:0] smark_delta;
+  logic [          NBK_TRIG_ID_W-1:0] smark_seq;
+  logic [            NBK_EPOCH_W-1:0] smark_epoch;
+  wire                                rec_valid;
+  wire  [              NBK_REC_W-1:0] rec_data;
+  wire  [             NBK_TIME_W-1:0] low_water;
+  wire  [            NBK_EPOCH_W-1:0] low_water_epoch;
 
   nbk_merge #(
       .NUM_CHANNELS(CHANNELS)
@@ -59,7 +62,9 @@ module nbk_merge_design_tb;
   );
 
   // One record the merge must deliver. The order key is the epoch count,
-  // the cycle of the stamp and a class (sync marker, time marker, record).
+  // the cycle of the stamp, a class (sync marker, time marker, record), the
+  // fine time and the channel. A drop run right behind a hit of its own
+  // channel takes that hit's key, after its samples.
   typedef struct {
     int unsigned epoch_count;
     longint      cycle;
@@ -67,12 +72,13 @@ module nbk_merge_design_tb;
     int          channel;
     int sample;
     logic [63:0] record;
+    int          q;
   } expected_t;
 
   // A channel FIFO entry and the cycle it appears in the FIFO
   typedef struct {
-    logic [NBK_ENT_W-1:0] entry;
-    longint               visible;
+    logic [NBK_ENT_FINE_W-1:0] entry;
+    longint                    visible;
   } pending_t;
 
   localparam int RANK_SYNC = 0;
@@ -103,6 +109,9 @@ module nbk_merge_design_tb;
   logic        [31:0] sync_jump;
   logic        [31:0] start_tile;
   bit                 jump_to_marker;
+  int                 fine_percent;
+  int                 behind_percent;
+  int                 behind_runs;
 
   // Cycle of a stamp of a given epoch count
   function automatic longint stamp_cycle(int unsigned count, logic [31:0] stamp);
@@ -123,6 +132,7 @@ module nbk_merge_design_tb;
     if (a.rank == RANK_SYNC || b.rank == RANK_SYNC) return a.rank < b.rank;
     if (a.cycle != b.cycle) return a.cycle < b.cycle;
     if (a.rank != b.rank) return a.rank < b.rank;
+    if (a.q != b.q) return a.q < b.q;
     if (a.channel != b.channel) return a.channel < b.channel;
     return a.sample < b.sample;
   endfunction
@@ -133,19 +143,21 @@ module nbk_merge_design_tb;
   endfunction
 
   // Entries and records, built from the layouts in the shared header
-  function automatic logic [NBK_ENT_W-1:0] hit_entry(logic [31:0] stamp, logic [1:0] ep,
-                                                     int samples, logic [31:0] codes);
-    logic [NBK_ENT_W-1:0] value = '0;
+  function automatic logic [NBK_ENT_FINE_W-1:0] hit_entry(
+      logic [31:0] stamp, logic [1:0] ep, int samples, logic [31:0] codes, bit fine = 0, int q = 0);
+    logic [NBK_ENT_FINE_W-1:0] value = '0;
     value[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO]     = stamp;
     value[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO]     = ep;
     value[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO]     = 2'(samples - 1);
     value[NBK_ENT_PAYLOAD_HI:NBK_ENT_PAYLOAD_LO] = codes;
+    value[NBK_ENT_Q_HI:NBK_ENT_Q_LO]             = 2'(q);
+    value[NBK_ENT_FINE]                          = fine;
     return value;
   endfunction
 
-  function automatic logic [NBK_ENT_W-1:0] run_entry(
+  function automatic logic [NBK_ENT_FINE_W-1:0] run_entry(
       logic [31:0] stamp, logic [1:0] ep, logic [NBK_RUN_SPAN_W-1:0] span, logic [9:0] count);
-    logic [NBK_ENT_W-1:0] value = '0;
+    logic [NBK_ENT_FINE_W-1:0] value = '0;
     value[NBK_ENT_RUN]                        = 1'b1;
     value[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO]  = stamp;
     value[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO]  = ep;
@@ -155,8 +167,10 @@ module nbk_merge_design_tb;
   endfunction
 
   function automatic logic [63:0] hit_record(logic [31:0] stamp, logic [1:0] ep, int channel,
-                                             int sample, logic [7:0] code);
+                                             int sample, logic [7:0] code, bit fine = 0, int q = 0);
     logic [63:0] value = '0;
+    value[11:10]                                 = 2'(q);
+    value[9]                                     = fine;
     value[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
     value[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]     = ep;
     value[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = stamp;
@@ -166,12 +180,38 @@ module nbk_merge_design_tb;
     return value;
   endfunction
 
-  // Add one hit or run on a channel, stamped in the current cycle
-  task automatic add_entry(int channel, int timing = 0);
+  // A drop run right behind a hit, in the same FIFO and with the same stamp
+  task automatic add_behind(int channel, longint visible, int q);
+    logic      [NBK_RUN_SPAN_W-1:0] span = NBK_RUN_SPAN_W'($urandom());
+    logic      [               9:0] count = 10'($urandom_range(1023, 1));
+    expected_t                      item;
+    fifo[channel].push_back('{run_entry(tile, 2'(epoch_count), span, count), visible});
+    item.epoch_count                               = epoch_count;
+    item.cycle                                     = cycle;
+    item.rank                                      = RANK_RECORD;
+    item.channel                                   = channel;
+    item.q                                         = q;
+    item.sample                                    = NBK_MAX_SAMPLES;
+    item.record                                    = '0;
+    item.record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
+    item.record[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
+    item.record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = tile;
+    item.record[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = span;
+    item.record[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = count;
+    expected.push_back(item);
+    behind_runs++;
+  endtask
+
+  // Add one hit or run on a channel, stamped in the current cycle. In the
+  // fine-time runs, force_q of 0 to 3 gives a hit with that fine time, and
+  // force_behind a drop run behind it when that is not 0.
+  task automatic add_entry(int channel, int timing = 0, int force_q = -1, bit force_behind = 0);
     int               samples;
     logic      [31:0] codes;
     longint           visible;
     expected_t        item;
+    bit               fine;
+    int               q;
 
     // Visible within H - 1 cycles of the stamp, in FIFO order
     case (timing)
@@ -187,8 +227,9 @@ module nbk_merge_design_tb;
     item.cycle                = cycle;
     item.rank                 = RANK_RECORD;
     item.channel              = channel;
+    item.q                    = 0;
 
-    if ($urandom_range(19) == 0) begin
+    if (force_q < 0 && $urandom_range(19) == 0) begin
       logic [NBK_RUN_SPAN_W-1:0] span = NBK_RUN_SPAN_W'($urandom());
       logic [               9:0] count = 10'($urandom_range(1023, 1));
       fifo[channel].push_back('{run_entry(tile, 2'(epoch_count), span, count), visible});
@@ -203,12 +244,34 @@ module nbk_merge_design_tb;
     end else begin
       samples = $urandom_range(4, 1);
       codes   = $urandom();
-      fifo[channel].push_back('{hit_entry(tile, 2'(epoch_count), samples, codes), visible});
+      fine    = 1'b0;
+      q       = 0;
+      if (force_q >= 0) begin
+        fine = 1'b1;
+        q    = force_q;
+      end else if (fine_percent > 0 && $urandom_range(99) < fine_percent) begin
+        fine = 1'b1;
+        q    = $urandom_range(3);
+      end
+      item.q = q;
+      fifo[channel].push_back('{hit_entry(tile, 2'(epoch_count), samples, codes, fine, q), visible
+                              });
       for (int s = 0; s < samples; s++) begin
         item.sample = s;
-        item.record = hit_record(tile, 2'(epoch_count), channel, s, codes[8*s+:8]);
+        item.record = hit_record(tile, 2'(epoch_count), channel, s, codes[8*s+:8], fine, q);
         expected.push_back(item);
       end
+      if (q != 0 && (force_behind || (behind_percent > 0 && $urandom_range(99) < behind_percent)))
+        add_behind(channel, visible, q);
+    end
+  endtask
+
+  // Every second channel of the first half at one stamp, with fine times
+  // that put high channels ahead of low ones, and a drop run behind the hit
+  // of channel 2
+  task automatic add_tie_burst();
+    for (int k = 0; k < CHANNELS / 2; k += 2) begin
+      if (last_stamp_cycle[k] < cycle) add_entry(k, 0, 3 - (k / 2) % 4, k == 2);
     end
   endtask
 
@@ -226,6 +289,7 @@ module nbk_merge_design_tb;
     item.epoch_count = count_of_epoch(record[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]);
     item.sample = (kind == NBK_REC_HIT) ? int'(record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO]) : 0;
     item.channel = (kind == NBK_REC_HIT) ? int'(record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO]) : -1;
+    item.q = (kind == NBK_REC_HIT) ? int'(record[NBK_REC_Q_HI:NBK_REC_Q_LO]) : 0;
     case (kind)
       NBK_REC_SYNC_MARKER: begin
         item.rank  = RANK_SYNC;
@@ -264,6 +328,17 @@ module nbk_merge_design_tb;
     end
 
     `NBK_CHECK_EQ(delivered.size(), expected.size(), "delivered record count");
+
+    // With fine time the order is checked record by record, so that every
+    // tie of stamp, fine time and channel and every drop run behind a hit
+    // is in its place
+    if (fine_percent > 0) begin
+      foreach (expected[i]) begin
+        if (i < delivered.size())
+          `NBK_CHECK_EQ(delivered[i].record, expected[i].record, $sformatf("delivery %0d", i));
+      end
+      position = expected.size();
+    end
 
     while (position < expected.size() && position < delivered.size()) begin
       int        block_end = position + 1;
@@ -389,8 +464,8 @@ module nbk_merge_design_tb;
       smark_seq   <= 7'(epoch_count);
       smark_epoch <= 2'(epoch_count);
       expected.push_back('{epoch_count, cycle, RANK_SYNC, -1, 0,
-                         {NBK_REC_SYNC_MARKER, 2'(epoch_count), sync_jump, 7'(epoch_count), 21'd0}
-                         });
+                         {NBK_REC_SYNC_MARKER, 2'(epoch_count), sync_jump, 7'(epoch_count), 21'd0},
+                         0});
     end else begin
       tile = tile + 1;
     end
@@ -405,14 +480,17 @@ module nbk_merge_design_tb;
       tmark_valid <= 1'b1;
       tmark_stamp <= tile;
       tmark_epoch <= 2'(epoch_count);
-      expected.push_back('{epoch_count, cycle, RANK_TIME, -1, 0, marker});
+      expected.push_back('{epoch_count, cycle, RANK_TIME, -1, 0, marker, 0});
     end
 
     // Cross-trigger bursts with equal stamps, and single hits. On a quiet
     // merge, the cycle just before a time marker or a sync always gets a hit,
     // which a marker released a cycle early would overtake, and the marker's
     // own cycle and the next one get a few hits half of the time.
-    if (allow_events && boundary_offset() != 99) begin
+    if (allow_events && fine_percent > 0 && cycle % 997 == 500 && boundary_offset() == 99 &&
+        !quiet()) begin
+      add_tie_burst();
+    end else if (allow_events && boundary_offset() != 99) begin
       int offset = boundary_offset();
       int width = (offset == -1) ? 1 : (offset >= 0 && $urandom_range(
           1
@@ -456,11 +534,11 @@ module nbk_merge_design_tb;
     // Heads of the FIFOs that are visible in this cycle
     for (int c = 0; c < CHANNELS; c++) begin
       if (fifo[c].size() != 0 && fifo[c][0].visible <= cycle) begin
-        head_valid[c]                     <= 1'b1;
-        head_data[c*NBK_ENT_W+:NBK_ENT_W] <= fifo[c][0].entry;
+        head_valid[c]                               <= 1'b1;
+        head_data[c*NBK_ENT_FINE_W+:NBK_ENT_FINE_W] <= fifo[c][0].entry;
       end else begin
-        head_valid[c]                     <= 1'b0;
-        head_data[c*NBK_ENT_W+:NBK_ENT_W] <= 'x;
+        head_valid[c]                               <= 1'b0;
+        head_data[c*NBK_ENT_FINE_W+:NBK_ENT_FINE_W] <= 'x;
       end
     end
   endtask
@@ -476,6 +554,9 @@ module nbk_merge_design_tb;
     if (!$value$plusargs("sync=%d", sync_cycle)) sync_cycle = run_cycles / 2;
     if (!$value$plusargs("busy_sync=%d", busy_sync_cycle)) busy_sync_cycle = run_cycles * 5 / 8;
     if (!$value$plusargs("shrink=%d", shrink_cycle)) shrink_cycle = run_cycles * 3 / 4;
+    if (!$value$plusargs("fine=%d", fine_percent)) fine_percent = 0;
+    if (!$value$plusargs("behind=%d", behind_percent)) behind_percent = 0;
+    behind_runs = 0;
     h_now = h_ticks;
     sync_jump = ($urandom_range(1) == 0) ? 32'(-$urandom_range(3000, 1)) : $urandom_range(3000, 1);
     jump_to_marker = 1'($urandom_range(1));
@@ -520,7 +601,9 @@ module nbk_merge_design_tb;
     repeat (4 * h_ticks + 100) next_cycle(0);
 
     check_order();
-    $display("merge_design: %0d records delivered", delivered.size());
+    $display("merge_design: %0d records delivered, %0d drop runs behind a hit of their stamp",
+             delivered.size(), behind_runs);
+    if (fine_percent > 0) `NBK_CHECK(behind_runs > 0, "drop runs behind a hit");
     `NBK_FINISH;
   end
 

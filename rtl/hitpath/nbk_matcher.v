@@ -4,7 +4,9 @@
 // stage 4 picks the tag in ring order from the oldest live slot and stage 5
 // counts it and writes the output event. Triggers retire once the decided time,
 // the oldest of D, the oldest undecided record and the merge's low-water mark,
-// is past their window, so a summary always follows the hits it counts.
+// is past their window, so a summary always follows the hits it counts. A hit
+// stamped with fine time has only its first sample tagged, and its fine time
+// goes beside the event to the packet builder.
 module nbk_matcher (
     clk,
     rst,
@@ -32,6 +34,8 @@ module nbk_matcher (
     m_evt_ready,
     m_evt_kind,
     m_evt_body,
+    m_evt_fine,
+    m_evt_q,
     trig_accepted_event,
     trig_late_event,
     trig_busy_event,
@@ -47,7 +51,7 @@ module nbk_matcher (
   localparam integer SLOTS = NBK_TRIG_SLOTS;
   localparam integer SLOT_W = 3;
   localparam integer PENDING_W = 2;
-  localparam integer EVT_W = NBK_KIND_W + NBK_BODY_W;
+  localparam integer EVT_W = 1 + NBK_FINE_W + NBK_KIND_W + NBK_BODY_W;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
   localparam integer KIND_W = NBK_REC_KIND_HI - NBK_REC_KIND_LO + 1;
@@ -94,6 +98,8 @@ module nbk_matcher (
   input wire m_evt_ready;
   output wire [NBK_KIND_W-1:0] m_evt_kind;
   output wire [NBK_BODY_W-1:0] m_evt_body;
+  output wire m_evt_fine;
+  output wire [NBK_FINE_W-1:0] m_evt_q;
 
   output wire trig_accepted_event;
   output wire trig_late_event;
@@ -275,7 +281,9 @@ module nbk_matcher (
       .count  (out_count)
   );
 
-  assign m_evt_kind = out_head[EVT_W-1-:NBK_KIND_W];
+  assign m_evt_fine = out_head[EVT_W-1];
+  assign m_evt_q    = out_head[NBK_KIND_W+NBK_BODY_W+:NBK_FINE_W];
+  assign m_evt_kind = out_head[NBK_BODY_W+:NBK_KIND_W];
   assign m_evt_body = out_head[NBK_BODY_W-1:0];
 
   // Pipeline control. Stages 3 to 5 move together whenever the output can take
@@ -558,6 +566,11 @@ module nbk_matcher (
 
   wire s5_leave = advance && s5_valid_reg;
 
+  // With fine time the later samples of a matched hit leave untagged
+  wire [NBK_SAMPLE_W-1:0] s5_sample = s5_data_reg[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
+  wire s5_fine = s5_hit && s5_data_reg[NBK_REC_FINE];
+  wire s5_tag_packet = s5_tagged && !(s5_fine && s5_sample != {NBK_SAMPLE_W{1'b0}});
+
   // A summary counts hits, so only the first sample of a hit counts
   assign count_hit = s5_leave && s5_tagged &&
       (s5_data_reg[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == {NBK_SAMPLE_W{1'b0}});
@@ -576,16 +589,15 @@ module nbk_matcher (
     record_kind   = NBK_KIND_CTRL;
     case (s5_kind)
       NBK_REC_HIT: begin
-        record_kind = s5_tagged ? NBK_KIND_TAG : NBK_KIND_HIT;
+        record_kind = s5_tag_packet ? NBK_KIND_TAG : NBK_KIND_HIT;
         record_packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] =
             s5_data_reg[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
         record_packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] =
             s5_data_reg[NBK_REC_STAMP_LO+:NBK_HIT_STAMP_HI-NBK_HIT_STAMP_LO+1];
         record_packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] =
             s5_data_reg[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
-        record_packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] =
-            s5_data_reg[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
-        if (s5_tagged) begin
+        record_packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = s5_sample;
+        if (s5_tag_packet) begin
           record_packet[NBK_HIT_MULTI]                   = s5_multi_reg;
           record_packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = s5_pick_reg;
         end
@@ -629,9 +641,14 @@ module nbk_matcher (
     end
 
     if (summary_emit) begin
-      out_data = {NBK_KIND_CTRL, summary_packet};
+      out_data = {1'b0, {NBK_FINE_W{1'b0}}, NBK_KIND_CTRL, summary_packet};
     end else begin
-      out_data = {record_kind, record_packet};
+      out_data = {
+        s5_fine,
+        s5_fine ? s5_data_reg[NBK_REC_Q_HI:NBK_REC_Q_LO] : {NBK_FINE_W{1'b0}},
+        record_kind,
+        record_packet
+      };
     end
   end
 

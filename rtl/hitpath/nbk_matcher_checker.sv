@@ -4,7 +4,7 @@ module nbk_matcher_checker (
     input logic         rst,
     input logic         m_evt_valid,
     input logic         m_evt_ready,
-    input logic [ 45:0] m_evt,
+    input logic [ 48:0] m_evt,
     input logic         s_rec_ready,
     input logic         sync_load,
     input logic         marker_read,
@@ -54,6 +54,20 @@ module nbk_matcher_checker (
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) !(retire_take && quick_take))
   else $error("nbk_matcher: two summaries in one cycle");
+
+  // Fine time only on hit events, and only the first sample of a fine hit tagged
+  wire       evt_fine = m_evt[48];
+  wire [1:0] evt_q = m_evt[47:46];
+  wire [1:0] evt_kind = m_evt[45:44];
+  wire [1:0] evt_sample = m_evt[5:4];  // packet bits 13:12
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      m_evt_valid && (evt_fine || evt_q != 2'd0) |-> evt_fine && evt_kind != 2'd0)
+  else $error("nbk_matcher: fine time %0d on event kind %0d", evt_q, evt_kind);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      m_evt_valid && evt_fine && evt_kind == 2'd2 |-> evt_sample == 2'd0)
+  else $error("nbk_matcher: fine hit tagged on sample %0d", evt_sample);
 
   // A sync marker is never read in the cycle of a load
   assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> !marker_read)
@@ -164,7 +178,7 @@ bind nbk_matcher nbk_matcher_checker u_matcher_checker (
     .rst         (rst),
     .m_evt_valid (m_evt_valid),
     .m_evt_ready (m_evt_ready),
-    .m_evt       ({m_evt_kind, m_evt_body}),
+    .m_evt       ({m_evt_fine, m_evt_q, m_evt_kind, m_evt_body}),
     .s_rec_ready (s_rec_ready),
     .sync_load   (sync_load),
     .marker_read (marker_read),

@@ -1,10 +1,11 @@
 // Time-order merge of the channel FIFO heads and the time and sync markers,
 // one record per clock. A head is released into a tree of registered
-// two-input nodes once its key is older than the release key, the horizon
-// threshold of the oldest epoch still open. A node without a released record
-// passes that key up as a bound instead, so every token at the top is older
-// than or equal to anything still below it, and the markers and the
-// low-water mark are decided against the same token.
+// two-input nodes once its stamp is older than the release key, the horizon
+// threshold of the oldest epoch still open, and the nodes order by epoch,
+// stamp, fine time and channel. A node without a released record passes that
+// key up as a bound instead, so every token at the top is older than or
+// equal to anything still below it, and the markers and the low-water mark
+// are decided against the same token.
 module nbk_merge (
     clk,
     rst,
@@ -40,7 +41,8 @@ module nbk_merge (
   localparam integer NUM_GROUPS = (NUM_CHANNELS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam integer PADDED_CHANNELS = NUM_GROUPS * GROUP_SIZE;
   localparam integer TOP_LEVELS = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 0;
-  localparam integer DATA_W = NBK_CHANNEL_W + NBK_ENT_W;
+  localparam integer ENT_W = NBK_ENT_FINE_W;
+  localparam integer DATA_W = NBK_CHANNEL_W + ENT_W;
   localparam integer AGES = 1 << NBK_EPOCH_W;
   localparam integer SINCE_W = NBK_H_W + 1;
   localparam [SINCE_W-1:0] SINCE_MAX = {SINCE_W{1'b1}};
@@ -56,7 +58,7 @@ module nbk_merge (
 
   input wire [NUM_CHANNELS-1:0] s_head_valid;
   output wire [NUM_CHANNELS-1:0] s_head_ready;
-  input wire [NUM_CHANNELS*NBK_ENT_W-1:0] s_head_data;
+  input wire [NUM_CHANNELS*ENT_W-1:0] s_head_data;
 
   input wire [NBK_TIME_W-1:0] now;
   input wire [NBK_EPOCH_W-1:0] epoch;
@@ -180,20 +182,20 @@ module nbk_merge (
   end
 
   // Groups
-  wire [          PADDED_CHANNELS-1:0] head_valid;
-  wire [PADDED_CHANNELS*NBK_ENT_W-1:0] head_data;
+  wire [      PADDED_CHANNELS-1:0] head_valid;
+  wire [PADDED_CHANNELS*ENT_W-1:0] head_data;
   // Ready of the padding channels of a reduced build goes nowhere
   // verilator lint_off UNUSEDSIGNAL
-  wire [          PADDED_CHANNELS-1:0] head_ready;
+  wire [      PADDED_CHANNELS-1:0] head_ready;
   // verilator lint_on UNUSEDSIGNAL
-  wire [               NUM_GROUPS-1:0] group_real;
-  wire [        NUM_GROUPS*DATA_W-1:0] group_data;
-  wire [               NUM_GROUPS-1:0] group_take;
+  wire [           NUM_GROUPS-1:0] group_real;
+  wire [    NUM_GROUPS*DATA_W-1:0] group_data;
+  wire [           NUM_GROUPS-1:0] group_take;
 
   generate
     if (PADDED_CHANNELS > NUM_CHANNELS) begin : g_pad
       assign head_valid = {{(PADDED_CHANNELS - NUM_CHANNELS) {1'b0}}, s_head_valid};
-      assign head_data  = {{((PADDED_CHANNELS - NUM_CHANNELS) * NBK_ENT_W) {1'b0}}, s_head_data};
+      assign head_data  = {{((PADDED_CHANNELS - NUM_CHANNELS) * ENT_W) {1'b0}}, s_head_data};
     end else begin : g_full
       assign head_valid = s_head_valid;
       assign head_data  = s_head_data;
@@ -214,7 +216,7 @@ module nbk_merge (
           .release_stamp(release_stamp),
           .s_head_valid (head_valid[g*GROUP_SIZE+:GROUP_SIZE]),
           .s_head_ready (head_ready[g*GROUP_SIZE+:GROUP_SIZE]),
-          .s_head_data  (head_data[g*GROUP_SIZE*NBK_ENT_W+:GROUP_SIZE*NBK_ENT_W]),
+          .s_head_data  (head_data[g*GROUP_SIZE*ENT_W+:GROUP_SIZE*ENT_W]),
           .m_real       (group_real[g]),
           .m_data       (group_data[g*DATA_W+:DATA_W]),
           .m_take       (group_take[g])
@@ -355,9 +357,10 @@ module nbk_merge (
       .count  (smark_count)
   );
 
-  // Root. A time marker goes ahead of a top token of its own key, and a sync
-  // marker ahead of every token of its epoch, so each waits until the bound
-  // at the top has passed it. Equal keys cannot meet between the markers.
+  // Root. A time marker goes ahead of a top token of its own stamp, whatever
+  // its fine time, and a sync marker ahead of every token of its epoch, so
+  // each waits until the bound at the top has passed it. Equal keys cannot
+  // meet between the markers.
   wire [NBK_EPOCH_W-1:0] top_age = epoch - top_epoch;
   wire [NBK_EPOCH_W-1:0] tmark_age = epoch - tmark_epoch;
   wire [NBK_EPOCH_W-1:0] smark_age = epoch - smark_epoch;
@@ -374,8 +377,8 @@ module nbk_merge (
       !(smark_valid && !top_before_smark);
 
   // First record of the winner, and what is left of a multi-sample hit
-  wire [NBK_ENT_W-1:0] entry = top_data[NBK_ENT_W-1:0];
-  wire [NBK_CHANNEL_W-1:0] channel = top_data[NBK_ENT_W+:NBK_CHANNEL_W];
+  wire [ENT_W-1:0] entry = top_data[ENT_W-1:0];
+  wire [NBK_CHANNEL_W-1:0] channel = top_data[ENT_W+:NBK_CHANNEL_W];
   reg [NBK_REC_W-1:0] first_record;
   reg [NBK_SAMPLE_W-1:0] first_more;
   wire [REST_W-1:0] first_rest = entry[NBK_ENT_PAYLOAD_LO+NBK_CODE_W+:REST_W];
@@ -404,6 +407,8 @@ module nbk_merge (
       first_record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = entry[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
       first_record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = channel;
       first_record[NBK_REC_CODE_HI:NBK_REC_CODE_LO] = entry[NBK_ENT_PAYLOAD_LO+:NBK_CODE_W];
+      first_record[NBK_REC_Q_HI:NBK_REC_Q_LO] = entry[NBK_ENT_Q_HI:NBK_ENT_Q_LO];
+      first_record[NBK_REC_FINE] = entry[NBK_ENT_FINE];
       first_more = entry[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO];
     end
   end

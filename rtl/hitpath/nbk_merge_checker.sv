@@ -117,24 +117,127 @@ module nbk_merge_checker #(
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_release
     assert property (@(posedge clk) disable iff (rst || !reset_seen) s_head_ready[c] |-> releasable(
-        s_head_data[c*NBK_ENT_W+:NBK_ENT_W]
+        s_head_data[c*ENTRY_W+:ENTRY_W]
     ))
     else $error("nbk_merge: channel %0d head taken before it was releasable", c);
   end
 
-  // Output order
+  // Channel FIFO order: each channel's heads in order of epoch, stamp and
+  // fine time, except a drop run with the stamp of the entry before it. Such
+  // a run is kept until it leaves, with its span and count. Epochs are
+  // counted from the syncs seen here, so that a channel idle for several
+  // syncs cannot alias. The count starts at 4 so that the three epochs
+  // before the first sync seen stay positive, and it includes a sync in its
+  // load cycle, when the epoch input has already moved on.
+  int          sync_count;
+  int          epoch_count;
+  logic        behind_valid [NUM_CHANNELS];
+  logic [ 1:0] behind_epoch [NUM_CHANNELS];
+  logic [31:0] behind_stamp [NUM_CHANNELS];
+  logic [26:0] behind_fields[NUM_CHANNELS];
+  logic        behind_match;
+  logic [ 5:0] last_channel;
+
+  assign epoch_count = sync_count + int'(sync_load);
+
+  always_ff @(posedge clk) begin
+    if (rst) sync_count <= 4;
+    else sync_count <= epoch_count;
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_order
+    wire         [ENTRY_W-1:0] entry = s_head_data[c*ENTRY_W+:ENTRY_W];
+    wire                       pop = reset_seen && s_head_valid[c] && s_head_ready[c];
+    wire                       run = entry[NBK_ENT_RUN];
+    wire         [        1:0] q = entry[NBK_ENT_Q_HI:NBK_ENT_Q_LO];
+    wire         [       31:0] stamp = entry[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+    wire         [        1:0] age = epoch - entry[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+
+    logic                      popped_valid;
+    int                        popped_count;
+    logic        [       31:0] popped_stamp;
+    logic        [        1:0] popped_q;
+    int                        count;
+    logic signed [       31:0] ahead;
+    logic                      same;
+    logic                      newer;
+
+    assign count = epoch_count - int'(age);
+    assign ahead = stamp - popped_stamp;
+    assign same = popped_valid && count == popped_count && ahead == 0;
+    assign newer = !popped_valid || count > popped_count ||
+        (count == popped_count && (ahead > 0 || (ahead == 0 && q >= popped_q)));
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        popped_valid    <= 1'b0;
+        behind_valid[c] <= 1'b0;
+      end else begin
+        if (m_rec_valid && behind_match && last_channel == 6'(c)) behind_valid[c] <= 1'b0;
+        if (pop && newer) begin
+          popped_valid <= 1'b1;
+          popped_count <= count;
+          popped_stamp <= stamp;
+          popped_q     <= q;
+        end else if (pop && run) begin
+          behind_valid[c] <= 1'b1;
+          behind_epoch[c] <= entry[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
+          behind_stamp[c] <= stamp;
+          behind_fields[c] <= {
+            entry[NBK_ENT_PAYLOAD_LO+:NBK_RUN_SPAN_W], entry[NBK_ENT_COUNT_HI:NBK_ENT_COUNT_LO]
+          };
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        pop && run |-> q == 2'd0 && !entry[NBK_ENT_FINE])
+    else $error("nbk_merge: channel %0d drop run with fine time", c);
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) pop |-> newer || (run && same))
+    else
+      $error(
+          "nbk_merge: channel %0d head %h:%0d after %h:%0d", c, stamp, q, popped_stamp, popped_q
+      );
+  end
+
+  // Output order: within an epoch by stamp, then fine time, then channel. A
+  // time marker goes ahead of every record of its stamp. The order bound is
+  // the key of the last record, except after a drop run that came back in
+  // fine time behind an entry of its own channel, which leaves the bound as
+  // it was. A drop run carries no channel, so after one the bound keeps the
+  // channel before it when the stamp and fine time are the same.
   logic [ 1:0] kind;
   logic [ 1:0] record_epoch;
   logic [31:0] record_stamp;
-  assign kind         = m_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
-  assign record_epoch = m_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-  assign record_stamp = m_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  logic [ 1:0] record_q;
+  logic [ 5:0] record_channel;
+  assign kind           = m_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+  assign record_epoch   = m_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+  assign record_stamp   = m_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  assign record_q       = (kind == NBK_REC_HIT) ? m_rec_data[NBK_REC_Q_HI:NBK_REC_Q_LO] : 2'd0;
+  assign record_channel = m_rec_data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
 
   logic        stream_valid;
   logic [ 1:0] stream_epoch;
   logic        last_valid;
   logic [31:0] last_stamp;
   logic        last_is_marker;
+  logic        last_is_hit;
+  logic [ 1:0] last_q;
+  logic [ 1:0] bound_q;
+  logic [ 5:0] bound_channel;
+  logic        same_stamp;
+  logic        comes_back;
+
+  assign same_stamp = last_valid && record_epoch == stream_epoch && record_stamp == last_stamp;
+  assign behind_match = kind == NBK_REC_RUN && same_stamp && last_is_hit && last_q != 2'd0 &&
+      behind_valid[last_channel] && behind_epoch[last_channel] == record_epoch &&
+      behind_stamp[last_channel] == record_stamp &&
+      behind_fields[last_channel] == m_rec_data[NBK_REC_SPAN_HI:NBK_REC_COUNT_LO];
+  assign comes_back = same_stamp && !last_is_marker && kind != NBK_REC_TIME_MARKER &&
+      (record_q < bound_q || (record_q == bound_q && kind == NBK_REC_HIT &&
+                              record_channel < bound_channel));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -143,6 +246,11 @@ module nbk_merge_checker #(
       last_valid     <= 1'b0;
       last_stamp     <= '0;
       last_is_marker <= 1'b0;
+      last_is_hit    <= 1'b0;
+      last_q         <= '0;
+      last_channel   <= '0;
+      bound_q        <= '0;
+      bound_channel  <= '0;
     end else if (reset_seen && m_rec_valid) begin
       if (kind == NBK_REC_SYNC_MARKER) begin
         assert (!stream_valid || record_epoch == stream_epoch + 2'd1)
@@ -168,12 +276,28 @@ module nbk_merge_checker #(
               record_epoch, last_stamp, record_epoch, record_stamp
           ))
           else $error("nbk_merge: time marker %h after a record of the same stamp", record_stamp);
+          assert (!comes_back || behind_match)
+          else
+            $error(
+                "nbk_merge: record %h after fine time %0d channel %0d of the same stamp",
+                m_rec_data,
+                bound_q,
+                bound_channel
+            );
         end
         stream_valid   <= 1'b1;
         stream_epoch   <= record_epoch;
         last_valid     <= 1'b1;
         last_stamp     <= record_stamp;
         last_is_marker <= (kind == NBK_REC_TIME_MARKER);
+        last_is_hit    <= (kind == NBK_REC_HIT);
+        last_q         <= record_q;
+        last_channel   <= record_channel;
+        if (!behind_match) begin
+          bound_q <= record_q;
+          bound_channel <= (kind == NBK_REC_HIT) ? record_channel :
+              (kind == NBK_REC_RUN && same_stamp && record_q == bound_q) ? bound_channel : 6'd0;
+        end
       end
     end
   end
@@ -191,7 +315,9 @@ module nbk_merge_checker #(
       m_rec_data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO]
   ) == m_rec_data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] && $past(
       m_rec_data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO]
-  ) + 2'd1 == m_rec_data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO])
+  ) + 2'd1 == m_rec_data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] && $past(
+      m_rec_data[NBK_REC_Q_HI:NBK_REC_FINE]
+  ) == m_rec_data[NBK_REC_Q_HI:NBK_REC_FINE])
   else
     $error(
         "nbk_merge: sample %0d of a hit not right after its predecessor",
@@ -229,7 +355,7 @@ endmodule
 
 bind nbk_merge nbk_merge_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .ENTRY_W     (NBK_ENT_W)
+    .ENTRY_W     (NBK_ENT_FINE_W)
 ) u_merge_checker (
     .clk            (clk),
     .rst            (rst),

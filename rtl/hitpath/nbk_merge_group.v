@@ -24,7 +24,8 @@ module nbk_merge_group (
 
   localparam integer SIZE = 8;
   localparam integer PAIRS = SIZE / 2;
-  localparam integer DATA_W = INDEX_W + NBK_ENT_W;
+  localparam integer ENT_W = NBK_ENT_FINE_W;
+  localparam integer DATA_W = INDEX_W + ENT_W;
 
   input wire clk;
   input wire rst;
@@ -34,7 +35,7 @@ module nbk_merge_group (
 
   input wire [SIZE-1:0] s_head_valid;
   output wire [SIZE-1:0] s_head_ready;
-  input wire [SIZE*NBK_ENT_W-1:0] s_head_data;
+  input wire [SIZE*ENT_W-1:0] s_head_data;
 
   output wire m_real;
   output wire [DATA_W-1:0] m_data;
@@ -59,7 +60,7 @@ module nbk_merge_group (
           .release_stamp(release_stamp),
           .s_head_valid (s_head_valid[2*i+:2]),
           .s_head_ready (s_head_ready[2*i+:2]),
-          .s_head_data  (s_head_data[2*i*NBK_ENT_W+:2*NBK_ENT_W]),
+          .s_head_data  (s_head_data[2*i*ENT_W+:2*ENT_W]),
           .m_real       (pair_real[i]),
           .m_data       (pair_data[i*DATA_W+:DATA_W]),
           .m_take       (pair_take[i])

@@ -31,7 +31,9 @@ module nbk_merge_min (
   `include "nbk_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer DATA_W = INDEX_W + NBK_ENT_W;
+  localparam integer ENT_W = NBK_ENT_FINE_W;
+  localparam integer DATA_W = INDEX_W + ENT_W;
+  localparam integer KEY_W = NBK_TIME_W + NBK_FINE_W;
 
   // An unregistered node has no use for its clock and reset
   // verilator lint_off UNUSEDSIGNAL
@@ -52,12 +54,17 @@ module nbk_merge_min (
   output wire [DATA_W-1:0] m_data;
   input wire m_take;
 
-  // Keys
+  // Keys: epoch age, then stamp and fine time as one number
   wire [NBK_EPOCH_W-1:0] left_age = epoch - s_left_data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
   wire [NBK_EPOCH_W-1:0] right_age = epoch - s_right_data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
-  wire [NBK_TIME_W-1:0] difference =
-      s_right_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] - s_left_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
-  wire right_older = (left_age != right_age) ? (right_age > left_age) : difference[NBK_TIME_W-1];
+  wire [KEY_W-1:0] left_key = {
+    s_left_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO], s_left_data[NBK_ENT_Q_HI:NBK_ENT_Q_LO]
+  };
+  wire [KEY_W-1:0] right_key = {
+    s_right_data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO], s_right_data[NBK_ENT_Q_HI:NBK_ENT_Q_LO]
+  };
+  wire [KEY_W-1:0] difference = right_key - left_key;
+  wire right_older = (left_age != right_age) ? (right_age > left_age) : difference[KEY_W-1];
 
   // Older token, left on a tie
   reg [DATA_W-1:0] chosen;
@@ -65,8 +72,8 @@ module nbk_merge_min (
   always @* begin
     chosen = s_left_data;
     if (right_older) begin
-      chosen                       = s_right_data;
-      chosen[NBK_ENT_W+CHOICE_BIT] = 1'b1;
+      chosen                   = s_right_data;
+      chosen[ENT_W+CHOICE_BIT] = 1'b1;
     end
   end
 

@@ -1,8 +1,9 @@
-// Leaf pair of the merge tree. The older of two channel FIFO heads, the lower
-// channel on a tie, is taken into the pair register once its key is older
-// than the release key, which is the threshold of the oldest epoch still
-// open. Otherwise the register holds the release key itself as a bound,
-// because neither head nor any later hit of these channels can be older.
+// Leaf pair of the merge tree. The older of two channel FIFO heads by epoch,
+// stamp and fine time, the lower channel on a tie, is taken into the pair
+// register once its stamp is older than the release key, which is the
+// threshold of the oldest epoch still open. Otherwise the register holds the
+// release key itself as a bound with fine time 0, because neither head nor
+// any later hit of these channels can be older.
 module nbk_merge_select (
     clk,
     rst,
@@ -24,7 +25,9 @@ module nbk_merge_select (
   `include "nbk_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer DATA_W = INDEX_W + NBK_ENT_W;
+  localparam integer ENT_W = NBK_ENT_FINE_W;
+  localparam integer DATA_W = INDEX_W + ENT_W;
+  localparam integer KEY_W = NBK_TIME_W + NBK_FINE_W;
 
   input wire clk;
   input wire rst;
@@ -34,24 +37,30 @@ module nbk_merge_select (
 
   input wire [1:0] s_head_valid;
   output wire [1:0] s_head_ready;
-  input wire [2*NBK_ENT_W-1:0] s_head_data;
+  input wire [2*ENT_W-1:0] s_head_data;
 
   output wire m_real;
   output wire [DATA_W-1:0] m_data;
   input wire m_take;
 
-  // Older head
-  wire [NBK_ENT_W-1:0] left = s_head_data[0+:NBK_ENT_W];
-  wire [NBK_ENT_W-1:0] right = s_head_data[NBK_ENT_W+:NBK_ENT_W];
+  // Older head. Stamp and fine time compare as one number, with the fine
+  // time below the stamp.
+  wire [ENT_W-1:0] left = s_head_data[0+:ENT_W];
+  wire [ENT_W-1:0] right = s_head_data[ENT_W+:ENT_W];
   wire [NBK_EPOCH_W-1:0] left_age = epoch - left[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
   wire [NBK_EPOCH_W-1:0] right_age = epoch - right[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
-  wire [NBK_TIME_W-1:0] head_difference =
-      right[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] - left[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+  wire [KEY_W-1:0] left_key = {
+    left[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO], left[NBK_ENT_Q_HI:NBK_ENT_Q_LO]
+  };
+  wire [KEY_W-1:0] right_key = {
+    right[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO], right[NBK_ENT_Q_HI:NBK_ENT_Q_LO]
+  };
+  wire [KEY_W-1:0] head_difference = right_key - left_key;
   wire right_key_older =
-      (left_age != right_age) ? (right_age > left_age) : head_difference[NBK_TIME_W-1];
+      (left_age != right_age) ? (right_age > left_age) : head_difference[KEY_W-1];
   wire right_chosen = s_head_valid[1] && (!s_head_valid[0] || right_key_older);
 
-  wire [NBK_ENT_W-1:0] head = right_chosen ? right : left;
+  wire [ENT_W-1:0] head = right_chosen ? right : left;
 
   // Release check
   wire [NBK_EPOCH_W-1:0] head_age = right_chosen ? right_age : left_age;
@@ -65,11 +74,12 @@ module nbk_merge_select (
   reg [DATA_W-1:0] chosen;
 
   always @* begin
-    chosen            = {{INDEX_W{1'b0}}, head};
-    chosen[NBK_ENT_W] = right_chosen;
+    chosen        = {{INDEX_W{1'b0}}, head};
+    chosen[ENT_W] = right_chosen;
     if (!releasable) begin
       chosen[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO] = release_epoch;
       chosen[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] = release_stamp;
+      chosen[NBK_ENT_Q_HI:NBK_ENT_Q_LO]         = {NBK_FINE_W{1'b0}};
     end
   end
 

@@ -5,7 +5,8 @@
 // limiter's counters in the cycle it leaves. A packet is offered only while
 // the router's ready is high, replies first, then a report, then an event.
 // Nothing else is offered while a reply waits at the input, so no packet can
-// pass it.
+// pass it. A hit stamped with fine time gets its fine time in the field that
+// its layout frees.
 module nbk_packet_builder (
     input wire       clk,
     input wire       rst,
@@ -15,6 +16,8 @@ module nbk_packet_builder (
     output wire        s_evt_ready,
     input  wire [ 1:0] s_evt_kind,
     input  wire [43:0] s_evt_body,
+    input  wire        s_evt_fine,
+    input  wire [ 1:0] s_evt_q,
 
     input  wire        s_reply_valid,
     output wire        s_reply_ready,
@@ -42,6 +45,8 @@ module nbk_packet_builder (
   localparam integer HEADER_W = NBK_PACKET_W - 8;
   localparam integer REPORT_PAD_W = NBK_ERR_COUNT_LO - NBK_PKT_CRC_HI - 1;
   localparam [NBK_HOP_W-1:0] HOP_ZERO = {NBK_HOP_W{1'b0}};
+  localparam integer BODY_LO = NBK_PKT_CRC_HI + 1;
+  localparam integer BODY_HI = BODY_LO + NBK_BODY_W - 1;
 
   // Lanes
   reg reply_valid_reg;
@@ -74,6 +79,20 @@ module nbk_packet_builder (
   // slip into the cycle in which the event lane refills
   wire event_waiting = event_valid_reg || s_evt_valid;
 
+  // Fine-time hit layouts: a tagged hit carries q in place of its sample
+  // index, which is 0, and an untagged one in place of the tag
+  reg [BODY_HI:BODY_LO] event_body;
+
+  always @* begin
+    event_body = s_evt_body;
+    if (s_evt_fine && s_evt_kind == NBK_KIND_TAG) begin
+      event_body[NBK_HIT_TAG_FINE_HI:NBK_HIT_TAG_FINE_LO] = s_evt_q;
+    end else if (s_evt_fine && s_evt_kind == NBK_KIND_HIT) begin
+      event_body[NBK_HIT_FINE_HI:NBK_HIT_FINE_LO]   = s_evt_q;
+      event_body[NBK_HIT_FINE_LO-1:NBK_HIT_TRIG_LO] = {(NBK_HIT_FINE_LO - NBK_HIT_TRIG_LO) {1'b0}};
+    end
+  end
+
   // Headers
   wire [HEADER_W-1:0] reply_header = {HOP_ZERO, chip_id, NBK_SUB_REPLY, s_reply_payload};
   wire [HEADER_W-1:0] error_header = {
@@ -85,7 +104,7 @@ module nbk_packet_builder (
     report_count,
     {REPORT_PAD_W{1'b0}}
   };
-  wire [HEADER_W-1:0] event_header = {HOP_ZERO, chip_id, s_evt_body};
+  wire [HEADER_W-1:0] event_header = {HOP_ZERO, chip_id, event_body};
 
   nbk_crc8 #(
       .DATA_W(CRC_DATA_W)
