@@ -40,7 +40,7 @@ module nbk_review_drop_tb;
   logic                edge_seen;
   logic                m_head_valid;
   logic                m_head_ready;
-  logic [NBK_ENT_W-1:0] m_head_data;
+  logic [NBK_ENT_FINE_W-1:0] m_head_data;
   logic                hit_event;
   logic                drop_event;
   logic                timeout_event;
@@ -50,6 +50,7 @@ module nbk_review_drop_tb;
   nbk_channel u_channel (
       .clk(clk),
       .rst(rst),
+      .clk_phase(3'b000),
       .disc(disc),
       .adc_start(adc_start),
       .adc_done(adc_done),
@@ -65,17 +66,24 @@ module nbk_review_drop_tb;
       .horizon(16'(HORIZON)),
       .edge_time(now - 32'd2),
       .edge_epoch(2'd0),
+      .edge_fine(1'b0),
       .cross_fire(1'b0),
       .cross_time(32'd0),
       .cross_epoch(2'd0),
+      .cross_q(2'd0),
+      .cross_fine(1'b0),
       .force_fire(1'b0),
       .force_time(32'd0),
       .force_epoch(2'd0),
+      .force_fine(1'b0),
       .inject_fire(1'b0),
       .inject_time(32'd0),
       .inject_epoch(2'd0),
+      .inject_fine(1'b0),
       .inject_code(8'd0),
+      .inject_q(2'd0),
       .edge_seen(edge_seen),
+      .edge_q(),
       .m_head_valid(m_head_valid),
       .m_head_ready(m_head_ready),
       .m_head_data(m_head_data),
@@ -83,7 +91,9 @@ module nbk_review_drop_tb;
       .drop_event(drop_event),
       .timeout_event(timeout_event),
       .late_done_event(late_done_event),
-      .run_saturated_event(channel_saturated_event)
+      .run_saturated_event(channel_saturated_event),
+      .fine_event(),
+      .fine_event_q()
   );
 
   // Merge model: the head leaves from stamp + HORIZON + 1 on

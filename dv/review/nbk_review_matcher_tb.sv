@@ -43,6 +43,8 @@ module nbk_review_matcher_tb;
   logic        m_evt_ready = 1'b0;
   logic [ 1:0] m_evt_kind;
   logic [43:0] m_evt_body;
+  logic        m_evt_fine;
+  logic [ 1:0] m_evt_q;
   logic        trig_accepted_event;
   logic        trig_late_event;
   logic        trig_busy_event;

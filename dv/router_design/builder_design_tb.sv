@@ -49,6 +49,8 @@ module nbk_builder_design_tb;
       .s_evt_ready       (s_evt_ready),
       .s_evt_kind        (s_evt_kind),
       .s_evt_body        (s_evt_body),
+      .s_evt_fine        (1'b0),
+      .s_evt_q           (2'd0),
       .s_reply_valid     (s_reply_valid),
       .s_reply_ready     (s_reply_ready),
       .s_reply_payload   (s_reply_payload),
