@@ -407,11 +407,17 @@ A XON or XOFF character, or the flow-control bit of a field group whose CRC
 is good, sets the far-end state used by the transmitter from the cycle after
 it is decoded. The far-end state is XON after reset and in every cycle after
 a cycle in which the receiver is not locked, so it returns to XON in the
-cycle after the receiver loses lock or enters a soft link reset, and stays
-XON until the first XON, XOFF or good field group after the receiver locks
-again. A line that has lost lock can no longer refresh the state, and an
-XOFF kept from before would stop the transmitter for good, for example
-toward a child whose line to us has been cut (see `One-way link cut`_).
+cycle after the receiver loses lock or enters a soft link reset. A line that
+has lost lock can no longer refresh the state, and an XOFF kept from before
+would stop the transmitter for good, for example toward a child whose line
+to us has been cut (see `One-way link cut`_).
+
+When the receiver locks again after losing lock, the far end may have filled
+its queues meanwhile, so the state is XOFF from the cycle in which the
+receiver is locked until the cycle after the first XON, XOFF or good field
+group, which then sets it. That takes at most 128 characters, the refresh
+interval. The first lock after a chip reset or a soft link reset starts at
+XON.
 
 **Round-trip budget.** Let the far end start packet *p* (the one that makes
 our occupancy 6) at its commit edge *c*. Our receiver decodes its
@@ -431,25 +437,26 @@ slot 7. Slot 8 remains free, so the FIFO never overflows.
 **Refresh budget.** On a saturated upstream link the flow-control refresh
 adds one character per 128, 0.78% of the characters.
 
-**Cost of the return to XON.** While our receiver is not locked, and after it
-locks again until the far end's state reaches us, our transmitter starts
-packets without knowing whether the far end has room. After a relock that is
-at most two packets, because the far end sends its state again for our first
-start-of-packet while it is at XOFF, and the round trip above is under two
-packet times. Each port sends few packets in this state:
+**Cost of the return to XON.** While our receiver is not locked, our
+transmitter starts packets without knowing whether the far end has room.
+Each port sends few packets in this state:
 
 * on the upstream port, only the flush marker of a failover (see
-  `Failover`_), which finds the eighth slot of the parent's data FIFO free,
-  because the chip starts no other packet there after the parent's XOFF;
+  `Failover`_);
 * on a downstream port, the commands that the chip forwards to the child.
 
 A packet that finds the far end's queue full is dropped there and counted in
 the far end's ``FIFO_OVERFLOW`` of that port, which also raises class
-``FIFO_OVERFLOW`` (see `Queues`_). Only a command queue can overflow this
-way in practice. Its four slots hold two commands above the XOFF level, and
-it fills only while its head waits for a downstream transmitter of the
-child, that is for a port in a test mode or at the far end's XOFF. A
-command lost this way gets no reply. What the controller does about it after
+``FIFO_OVERFLOW`` (see `Queues`_). The flush marker finds a free slot in the
+parent's data FIFO when the chip loses lock within about one packet time of
+the line's death, because the chip starts no packet there after the
+parent's XOFF but the marker. A receiver that counts errors for longer (a
+large ``LOCK_CFG.errors``) can let packets started on the last XON, and then
+the marker, find the FIFO full. The controller then clears hold on
+``FIFO_LEVEL``. A command queue has four slots, two above the XOFF level,
+and fills only while its head waits for a downstream transmitter of the
+child, that is for a port in a test mode or at the far end's XOFF. A command
+lost at a full queue gets no reply. What the controller does about it after
 a cut is given in `One-way link cut`_.
 
 Lock
@@ -1290,7 +1297,8 @@ XON, like any other packet. After a failover by loss of lock the
 far-end state of the old port is XON (see `Flow control`_), so the marker
 starts as soon as the old line is free, whatever state the parent sent last.
 If the parent's data FIFO for this port was at its XOFF level, the marker
-takes its eighth slot. A flush marker
+normally takes a slot above it (see `Flow control`_ for when it finds
+none). A flush marker
 that has not started when a ``ROUTE`` write clears hold is dropped, and the
 controller discards a late flush marker of a failover whose hold it has
 already cleared (its port fields identify it).
@@ -1384,8 +1392,8 @@ The recovery needs *P* to send *C* the two writes. *P*'s far-end state
 toward *C* returns to XON when *P*'s receiver loses lock (see `Flow
 control`_), so *P* keeps forwarding commands to *C*, even if *C* had sent
 XOFF because commands had piled up in its command queue. From the cut until
-*P* loses lock, *P* keeps the state it had and can hold commands back, for
-at most the lock window.
+*P* loses lock, *P* keeps the state it had and can hold commands back.
+On a dead line that takes ``LOCK_CFG.errors`` characters.
 
 The cost is that *C*'s command queue of its old upstream port is no longer
 protected by flow control. Commands pile up there only while its head waits
@@ -1401,16 +1409,24 @@ So if the releasing write of step 3 gets no reply while no ``FAILOVER``
 report of *C* arrives, the controller sends it again once it has waited
 longer than any command can wait in *C*'s queue (for a downstream port in a
 test mode, ``PORT_TEST_TIME`` plus one command time per command ahead of it).
-A second releasing write does no harm. If the first one was executed, the
-second finds ``CMD_ENABLE`` moved to the new port and is dropped, or, if it
-was already in the queue, it writes the same mask again and replies on the
-new port. A lost hold write costs only the packets *C* sends into the dead
-line until the releasing write, and they are counted as below.
+If the first one was executed, the second finds ``CMD_ENABLE`` moved to the
+new port and is dropped, or, if it was already in the queue, it writes the
+same mask again and replies on the new port. The one exception is a
+failover of *C* between the two executions, whose hold the second write
+then releases early. A lost hold write costs only the packets *C* sends into
+the dead line until the releasing write, and they are counted as below.
+
+The hold write is never sent again. Its reply is lost on the dead line in
+any case, and a second one would hold *C* again with the old mask and could
+move it back onto the dead port, whose receiver is still locked.
 
 After step 4 the controller reads *C*'s ``FIFO_OVERFLOW`` of the old
-upstream port. The rise since the cut is the number of commands lost at the
-full queue, and the controller sends again every command of the recovery
-period that has no reply. For example, with three commands for the chips
+upstream port. The rise since the cut is the number of commands dropped at
+the full queue, but not which ones. Every command that *P* forwarded to *C*
+after the cut lost its reply, whether it was executed or dropped, and so did
+the replies of the chips below *C*. The controller sends again only those
+commands that may be executed twice (reads and register writes), never an
+``ACTION`` write. For example, with three commands for the chips
 below *C* waiting in the queue behind a port in PRBS mode at the cut, the
 hold write takes the fourth slot, the releasing write is dropped and
 ``FIFO_OVERFLOW`` rises by 1. When the test mode has ended and the queue has
