@@ -343,9 +343,59 @@ The controller starts at the old parent's port 0, whose marker names port 2,
 the port of the report. It clears hold once that marker has arrived or the
 old parent reads ``FIFO_LEVEL`` zero for the chip.
 
+The marker waits for the far end's XON like any other packet, and a dead line
+can no longer bring one. So the receiver drops its far-end state to XON in
+the cycle after it loses lock or enters a soft link reset
+(``nbk_kgroup_extract`` clears ``far_xoff_reg`` in the port's reset and
+while ``locked`` is low), and keeps it there until the first XON, XOFF or
+good field group after it locks again. At a failover by loss of lock the
+marker therefore starts as soon as the old line is free, whatever the parent
+sent last. The chip has started at most one packet after the parent's XOFF,
+so the marker lands in the eighth slot of the parent's data FIFO at worst.
+
+That last step needs the receiver to lose lock before the chip can start a
+second packet on the XON it last decoded, so within about one packet time of
+the line's death. A dead line gives a code error in every character, and with
+the reset value of ``LOCK_CFG`` (8 errors) lock goes some 350 cycles after
+the death. That is enough unless the parent's XOFF was cut off late inside a
+field group. A larger error count gives the chip time for more packets. Such
+a packet, or the marker behind it, meets a full FIFO and is dropped and
+counted in the parent's ``FIFO_OVERFLOW``, and the controller then clears
+hold on the parent's ``FIFO_LEVEL`` instead of the marker.
+
 Only a packet that had started on the old line can be lost with it. The old
 parent counts it in ``ABORT``, except when the packet started after the
 parent's receiver had already lost lock.
+
+One-way link cut
+~~~~~~~~~~~~~~~~
+
+When only the line from a chip to its parent dies, the chip keeps lock, does
+not fail over and sends into the dead line. The controller moves it by hand
+with a hold write and a releasing write, both forwarded by the parent on the
+line that still works (the steps are in the Nobeoka-ROC interface
+specification, section One-way link cut). The parent's receiver on that port
+has lost lock, so its far-end state toward the chip is XON and the two
+writes leave even if the chip's last word was XOFF. Had we kept the last
+state, a chip that had sent XOFF because commands were piling up in its
+queue would never get another packet from its parent and would stay on the
+dead line for good.
+
+The price is that the chip's command queue of that port is no longer
+guarded. The parent forwards every command as soon as its line is free, and
+a command that finds the four slots full is dropped and counted in the
+chip's ``FIFO_OVERFLOW``. Commands pile up only while the head of the queue
+waits for one of the chip's downstream transmitters, for example one in
+PRBS mode. With three commands for the chips below waiting behind such a
+port, the hold write takes the fourth slot and the releasing write is
+dropped. The controller sends the releasing write again once the test mode
+has ended, and the chip executes it and replies on its new port. The route
+cut model (``make model``) runs this recovery with the queue and the test
+mode.
+
+After a relock the far end sends its state again for our first
+start-of-packet while it is at XOFF, and that takes under two packet times,
+so at most two packets start before the state arrives.
 
 Configuration
 -------------

@@ -6,10 +6,10 @@ the requirements and the plan. Each of rows 1 to 19 is a case they worked
 through that broke the plan, the fix now in the design, and the test or run
 that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
-form. Rows 28 onwards are faults found before the release in the
+form. Rows 28 to 36 are faults found before the release in the
 specification's controller procedures and cases that no tile test had
-reached. "Not yet" means the covering test does not exist yet, and the
-README lists it.
+reached. Row 37 is a fault of the link layer's flow control. "Not yet" means
+the covering test does not exist yet, and the README lists it.
 
 .. list-table::
    :header-rows: 1
@@ -388,3 +388,22 @@ README lists it.
        out of reset, in epoch 0, which the specification now states.
      - ``tile_markers_reset``, only with ``TILE_TARGETS=1`` (about 16.8
        million cycles).
+   * - 37
+     - A parent kept the last flow-control state it had taken from a child.
+       If that state was XOFF when the line from the child died, the parent
+       never sent the child another packet, not even the two writes that
+       move it, so the child stayed on the dead line for good.
+     - high
+     - The far-end state is XON in the cycle after the receiver loses lock or
+       enters a soft link reset, and until the first XON, XOFF or good field
+       group after it locks again. Commands that then reach a full command
+       queue are dropped and counted in ``FIFO_OVERFLOW``, and the controller
+       sends the releasing write again when it gets no reply (interface
+       specification, Router, One-way link cut).
+     - ``tile_cut_queue`` (commands piled up in the child's command queue
+       behind a downstream port in PRBS mode, then the line from the child
+       to its parent cut, recovery by the specification's procedure and the
+       loss counted exactly), ``link_unlock_xon`` (the return to XON at the
+       link unit). The route models (``make model``) run the recovery and
+       the failover with the return to XON, and a scratch copy of the cut
+       model in which the parent keeps its state deadlocks.

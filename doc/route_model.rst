@@ -1,15 +1,17 @@
 Route protocol model
 ====================
 
-The route protocol of the router is checked with three Murphi models that
+The route protocol of the router is checked with four Murphi models that
 Rumur explores exhaustively. ``model/route.m`` works at the level of packets
 and flow-control messages and contains the controller, three chips, their data
 FIFOs, the hold bit, the ordered route change and failover.
 ``model/route_pipe.m`` follows one chip's upstream output stage cycle by cycle
 through a failover, because the router binds a packet to a port before the
 packet starts. ``model/route_cmd.m`` follows the copies of the controller's
-commands that reach a moved chip, and checks that none is executed twice. All
-three run with ``make model``.
+commands that reach a moved chip, and checks that none is executed twice.
+``model/route_cut.m`` follows the controller's recovery from a one-way cut of
+the line from a chip to its parent while commands wait in the chip's command
+queue. All four run with ``make model``.
 
 Message model
 -------------
@@ -28,7 +30,15 @@ A sender starts a packet only while its last known far-end state is XON, and
 it may start one more packet while an XOFF is on its way, which is the
 round-trip budget of the specification (packet *p* + 1 after packet *p*)
 scaled down to a two-packet FIFO. A packet that arrives at a full FIFO is an
-error.
+error while the line back to its sender works.
+
+A failing line loses the packet on it and the flow-control state it carries at
+once. The receiver at its end loses lock later, and from then on its chip's
+far-end state toward that port is XON. For the line from a parent to its child
+that moment is the child's failover, so in between the child runs on the last
+state it decoded. For the line from a child to its parent, which fails only
+together with the other direction here, the parent's state is cleared with the
+failure, because the parent never sends toward its child in this model.
 
 Commands travel down the chain of upstream ports and are executed when they
 reach their chip. The controller sends one command at a time and waits for the
@@ -105,17 +115,23 @@ Properties
        matches the chip's upstream port
    * - no FIFO overflow
      - error on an arrival at a full FIFO whose XOFF could reach the sender
+   * - no marker behind a stale XOFF
+     - invariant: a flush marker never waits behind an XOFF from a line that
+       is dead
 
 A packet counts as lost with a dead link when it is on the line as the link
 fails, when a chip sends it into a dead direction, or when it arrives at a
 full FIFO whose XOFF could not reach the sender because the reverse direction
-is dead.
+is dead. A flush marker can be lost the same way, and the controller then
+clears hold on the old parent's ``FIFO_LEVEL``. The model has no slot above
+the round trip (the chip's eighth), so it does not check that the marker
+finds room. The cycle model below does.
 
 Cover statements show that every run reaches: A under B and B under A, an
 ordered change that moves the old child away first, a full data FIFO, a
 packet started under an XOFF in flight, hold cleared after the flush marker
-and after a FIFO level read, a flush marker waiting behind a stale XOFF, and a
-data packet lost with a dead link.
+and after a FIFO level read, a flush marker started toward a parent whose
+FIFO for the chip is at XOFF, and a data packet lost with a dead link.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -124,10 +140,12 @@ What the model leaves out
 * A link fails only while the controller runs no route change, and the
   controller starts no route change until it has cleared the failover's hold.
   Failover colliding with an ordered change is not checked.
-* Only the receive direction toward the child fails, or both directions. A
-  chip whose transmitter toward its parent fails while its receiver keeps lock
-  never fails over, and every packet it sends is lost. The specification has
-  no rule for this case.
+* Only the receive direction toward the child fails, or both directions. The
+  one-way cut of the line from a chip to its parent, after which the chip
+  keeps lock and the controller moves it, is in the cut model below.
+* A receiver's loss of lock has no time of its own. Between a line's failure
+  and the child's failover the child may send any number of packets on its
+  last far-end state, more than the lock window of the chip allows.
 * R has no backup port, and a chip fails only when its mask holds another
   locked port.
 * Flooding of commands, ``COMMAND_MASK`` and ``CMD_ENABLE`` are abstracted:
@@ -237,19 +255,22 @@ as follows.
 * A held chip sends only its ``FAILOVER`` report and its flush marker.
 * A chip always queues a flush marker on the old port, because it cannot tell
   whether its transmitter works. Into a dead transmitter the marker is lost.
-* The flush marker waits for XON like any packet. When the old port's XON
-  can no longer arrive, it waits for ever, which is why the controller also
-  needs the ``FIFO_LEVEL`` read.
+* The flush marker waits for XON like any packet. At a failover the old
+  port's receiver has lost lock, so its far-end state is XON and the marker
+  starts once the old line is free. The controller still needs the
+  ``FIFO_LEVEL`` read for a marker that is lost.
 * When the link's reverse direction is dead, the chip keeps the last far-end
-  state it has seen.
+  state it has seen until its receiver loses lock.
 
 Results
 ~~~~~~~
 
-The final model has 2,865,981 states and 13,757,435 rule firings, and passes,
-with all cover statements reached, in 116 to 164 s on 2 threads (about 420 MB). The five
-failing versions stopped after 24 to 722,423 states. To show that the checks
-can fire, faults were planted in scratch copies of the final model:
+The final model has 1,755,513 states and 8,402,037 rule firings, and passes,
+with all cover statements reached, in 90 to 112 s on 2 threads on a loaded
+machine. The five failing versions stopped after 24 to 722,423 states. To
+show that the checks can fire, faults were planted in scratch copies of the
+final model. A failing run on 2 threads stops at a state count that varies
+from run to run, and the counts below are from one run.
 
 .. list-table::
    :header-rows: 1
@@ -257,22 +278,25 @@ can fire, faults were planted in scratch copies of the final model:
    * - planted fault
      - result
    * - forward does not remove the packet from the FIFO
-     - duplicate or reordered packet
+     - duplicate or reordered packet (237 states)
    * - a packet lost with a dead link is not counted
-     - deadlock (the run can never end empty)
+     - deadlock, the run can never end empty (124,980 states)
    * - XOFF from occupancy 2 instead of 1
-     - data FIFO overflow
+     - data FIFO overflow (3,230 states)
    * - the hold reply is answered as a ``ROUTE`` reply
-     - wrong reply
+     - wrong reply (7,688 states)
    * - the new parent keeps the moved chip in its failover mask
-     - invariant "no routing loop" fails
+     - invariant "no routing loop" fails (102,442 states)
    * - R stops serving B's FIFO once B has sent its last packet
-     - deadlock, and with the deadlock check off the liveness property
-       "traffic drains" fails
+     - deadlock (19,256 states)
    * - a chip sends its own data while held
-     - packet overtaken
+     - packet overtaken (18,749 states)
    * - a chip forwards packets while held
      - passes (see above)
+   * - a chip keeps its far-end state toward the old parent at its failover
+     - invariant "no flush marker waits behind the XOFF of a dead line" fails
+       (574 states): A's data packet reaches R, R's XOFF reaches A, the line
+       from R to A fails and A fails over with the marker behind the XOFF
 
 Cycle model of the output stage
 -------------------------------
@@ -290,8 +314,20 @@ start-of-packet at either parent, either parent forwarding its oldest packet,
 a flow-control state reaching the chip, the controller's releasing ``ROUTE``
 write, and relock of the old port after the release. The write takes effect
 one cycle after it arrives, as in the router. The chip has one local source of
-four packets, the parents have two-packet FIFOs, and the controller clears
-hold on the flush marker or when the old parent's FIFO and line are empty.
+four packets, and the controller clears hold on the flush marker or when the
+old parent's FIFO and line are empty.
+
+The parents have three-packet FIFOs with XOFF from one packet, which keeps the
+chip's proportions: one packet may start while the XOFF is on its way (the
+seventh of the chip's FIFO), and one slot is spare (the eighth). The loss of
+lock is also the moment the line from the old parent dies, and from the next
+cycle the chip's far-end state for port 0 is XON, over any state decoded in
+the cycle of the loss. A packet that arrives at a full FIFO is an error on
+either port, the flush marker included, so the model checks the
+specification's claim that the marker finds the old parent's spare slot free
+when the line dies at the loss of lock. An invariant checks that the marker
+never waits behind an XOFF of the dead line, and a cover shows a marker in the
+spare slot.
 
 **6. A packet waiting in the old output register is overtaken.** The chip
 loads packet 2 into the output register of port 0. XOFF from the old parent
@@ -304,9 +340,8 @@ that fails is that of the section Upstream and downstream of the interface
 specification: only a packet on the line finishes on the old port. Proposed
 fix, in the router: the upstream packet is held in one register that is bound
 to the upstream port when the packet starts, so that a packet that has not
-started goes to the new port after the hold. The final model does this and
-passes with 1,069 states in under a second. The failing version stopped after
-140 states.
+started goes to the new port after the hold. The final model does this. The
+failing version stopped after 140 states.
 
 Router test: upstream port 0, far end of port 0 at XOFF with one hit loaded,
 lock on port 0 drops in the cycle the XOFF arrives. A ``ROUTE`` write with
@@ -318,6 +353,12 @@ The hold bit itself is read the same way (the router reads ``ROUTE`` in the
 cycle after the write), and the same stage carries the hold reply. Hold is not
 released while a packet waits, so the model checks only the failover path.
 The ordered route change of the message model covers the hold write.
+
+The final model has 741 states and 3,301 rule firings and passes in under a
+second, with both cover statements reached. In a scratch copy that keeps the
+far-end state of port 0 at the loss of lock, the invariant fails after 93
+states: the old parent's XOFF arrives in the cycle in which lock drops, and
+the marker waits behind it on the dead line.
 
 Command model
 -------------
@@ -382,3 +423,113 @@ mistake into a lost command instead of a doubled one.
 The model leaves out the chip's subtree, whose chips each have one
 neighbour that forwards to them, and an old parent that cannot be reached
 when its mask is to be closed.
+
+One-way cut model
+-----------------
+
+``model/route_cut.m`` follows the procedure of the interface specification,
+section One-way link cut, at the level of commands. It has the controller,
+the chip C, its old parent P and the chips below C. The controller sends
+commands through P until P's ``LOCK_LOST`` report arrives, and then sends the
+hold write and the releasing write through P without waiting for a reply.
+Replies of C and of the chips below it leave on C's upstream port, so they
+are lost while that is the dead port, wait in C while it is held, and reach
+the controller through the new parent after the move.
+
+P forwards commands to C one at a time under its far-end state toward C, and
+one more may start while an XOFF is on its way, as in the message model. C's
+command queue of its old upstream port is the chip's: four slots, XOFF from
+two, XON at one or fewer. Three writes for the chips below C go first and
+wait at the head of the queue behind a downstream port in PRBS mode, which
+ends at any moment, and an ``ACTION`` write for C follows them. The line from
+C to P dies at any moment and loses the flow-control state on its way. P's
+receiver loses lock at any later moment, and P's far-end state toward C is
+XON from then on. A command that arrives at the full queue is dropped and
+counted in ``FIFO_OVERFLOW``, which is an error while the line from C to P
+works. After the move a command that arrives on the old port is dropped
+without a count, because ``CMD_ENABLE`` has moved.
+
+The controller sends the releasing write again when no copy of it is on its
+way or in C's queue, the test mode has ended and the queue has drained,
+which stands for a wait longer than any command can wait in the queue. After
+the release reply P's ``COMMAND_MASK`` drops C. Once the late replies are in,
+the controller sends again, through the new parent, every command without a
+reply that may be executed twice, and never the hold write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - how it is checked
+   * - the recovery ends
+     - liveness: from every state a state can be reached in which C has
+       moved, is not held, and every queue, line and reply is empty. The
+       deadlock check as in the message model
+   * - no overflow under flow control
+     - error on an arrival at the full queue while the line from C to P works
+   * - nothing executed twice that must run once
+     - invariant: the hold write and the ``ACTION`` write are executed at most
+       once
+   * - no hold after the move
+     - invariant: C is not held once the releasing write has moved it
+   * - no write lost
+     - invariant: once the controller has finished, every write for the chips
+       below C has been executed
+
+Cover statements show that every run reaches: three commands queued at the
+cut, P forwarding after it lost lock behind an XOFF it had taken before the
+cut, the hold write dropped at the full queue, the first releasing write
+dropped and the second executed, the second releasing write dropped on the
+old port after the move, a write executed twice because its reply was lost
+on the dead line, and an ``ACTION`` write whose fate the controller cannot
+know.
+
+**7. The hold write is sent again.** The specification has the controller
+send again, after step 4, every command of the recovery period that has no
+reply. The hold write of step 1 never has one, because its reply is C's last
+packet on the dead line. Sent again, it holds C a second time, and with the
+failover mask it carried it can move C back to the dead port, whose receiver
+is still locked. A command that C executed before its hold, or that a chip
+below C executed while C still forwarded upward, has lost its reply as well
+and runs twice. Proposed rule: the controller sends again only the commands
+that may be executed twice, such as reads and register writes, and never the
+hold write. An ``ACTION`` write without a reply may or may not have been
+executed, and the rise of ``FIFO_OVERFLOW`` gives only how many commands
+were dropped, not which.
+
+Tile test: a write for a chip below C and an ``ACTION`` write for C wait
+behind a port of C in PRBS mode when the line from C to P is cut. Expected:
+after the recovery C is not held, its upstream port is the new one, and the
+write is executed again only if its reply is missing.
+
+The model has 9,581 states and 19,739 rule firings and passes in under a
+second, with all cover statements reached. Two scratch copies show the
+checks fire:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - result
+   * - P keeps its far-end state toward C when it loses lock
+     - deadlock after 1,173 states: C's queue reaches its XOFF level, the
+       XOFF reaches P, the line is cut and P keeps the XOFF, so the hold write
+       and the releasing write wait in P for ever
+   * - the controller sends again every command without a reply
+     - invariant "no command that must run once is executed twice" fails
+       after 1,242 states, on the hold write
+
+The model leaves out:
+
+* Data packets, P's data FIFO and the loss count. The ``FIFO_LEVEL`` read of
+  step 2 reads 0 at once.
+* Time. The wait before a releasing write is sent again is a condition on
+  the queue and the test mode, and P's lock window has any length.
+* A relock of the cut line, a failover of C during the recovery and a second
+  cut.
+* The queues of the chips below C, which execute a command when it leaves C's
+  queue and reply at once.
+* The new parent's path and ``COMMAND_MASK`` write. It loses nothing, and a
+  command sent again reaches its chip directly.
+* The limit of four held replies and ``HOLD_REFUSED``. At most one command is
+  held here.

@@ -210,6 +210,24 @@ begin
   if p.kind = DATA then lost[p.origin][p.seq] := true; endif;
 end;
 
+-- The line from x to y dies, with the packet on it and the flow-control state
+-- it carries back to y
+procedure Cut(x: Node; y: Node);
+begin
+  alive[x][y] := false;
+  flow[y][x] := FC_NONE;
+  if busy[x][y] then busy[x][y] := false; Lose(line[x][y]); undefine line[x][y]; endif;
+end;
+
+-- The receiver of x on the line from y loses lock, so x's far-end state
+-- toward y returns to XON
+procedure Unlock(x: Node; y: Node);
+begin
+  far_xoff[x][y] := false;
+  flow[x][y] := FC_NONE;
+  started[x][y] := false;
+end;
+
 procedure Start(x: Chip; y: Node; p: Packet);
 begin
   if !alive[x][y] then
@@ -553,6 +571,7 @@ ruleset c: Chip do
     & (!busy[c][chip[c].up] | !alive[c][chip[c].up])
   ==>
   begin
+    Unlock(c, chip[c].up);
     chip[c].flush := true;
     chip[c].flush_port := chip[c].up;
     chip[c].up := Successor(c);
@@ -611,7 +630,9 @@ ruleset x: Chip; y: Node do
 endruleset;
 
 -- A link to the parent fails, at most once, while no route change runs. With
--- both set the chip's transmitter toward the parent dies too.
+-- both set the chip's transmitter toward the parent dies too. The chip's own
+-- receiver loses lock later, at its failover, and keeps its far-end state
+-- until then.
 ruleset c: Chip; both: boolean do
   rule "link fails"
     !failed & phase = IDLE & !command_valid & chip[c].up != CTL
@@ -621,13 +642,10 @@ ruleset c: Chip; both: boolean do
   begin
     failed := true;
     u := chip[c].up;
-    alive[u][c] := false;
-    flow[u][c] := FC_NONE;
-    if busy[u][c] then busy[u][c] := false; Lose(line[u][c]); undefine line[u][c]; endif;
+    Cut(u, c);
     if both then
-      alive[c][u] := false;
-      flow[c][u] := FC_NONE;
-      if busy[c][u] then busy[c][u] := false; Lose(line[c][u]); undefine line[c][u]; endif;
+      Cut(c, u);
+      Unlock(u, c);
     endif;
   end;
 endruleset;
@@ -746,6 +764,13 @@ invariant "no routing loop"
     chip[c].up = CTL | chip[chip[c].up].up != c
   endforall;
 
+-- A line that has lost lock cannot refresh the far-end state, so an XOFF
+-- kept from it would hold the marker for ever
+invariant "no flush marker waits behind the XOFF of a dead line"
+  forall c: Chip do
+    !chip[c].flush | alive[chip[c].flush_port][c] | !far_xoff[c][chip[c].flush_port]
+  endforall;
+
 liveness "traffic drains" Quiet();
 
 -- scenarios the run must reach
@@ -757,7 +782,9 @@ cover "data FIFO full" exists c: Chip do exists n: Node do chip[c].fifo[n].count
 cover "packet started under an XOFF in flight" exists x: Node do exists y: Node do started[x][y] endexists endexists;
 cover "hold cleared after the flush marker" recovered & flush_seen;
 cover "hold cleared on the old parent's FIFO level" recovered & !flush_seen;
-cover "flush marker stuck behind a stale XOFF"
-  exists c: Chip do chip[c].flush & far_xoff[c][chip[c].flush_port] endexists;
+cover "flush marker started toward a parent at XOFF"
+  exists c: Chip do exists n: Chip do
+    busy[c][n] & line[c][n].kind = FLUSH & Xoff(n, c)
+  endexists endexists;
 cover "data packet lost with a dead link"
   exists s: Source do exists k: Seq do lost[s][k] endexists endexists;

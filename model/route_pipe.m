@@ -2,7 +2,7 @@
 
 const
   PACKETS: 4;
-  DEPTH: 2;
+  DEPTH: 3;          -- XOFF from 1, one packet may follow it, one slot spare
 
 type
   Port: 0..1;        -- 0 the old parent, 1 the new parent
@@ -47,7 +47,6 @@ var
   phase: Phase;
   flush_seen: boolean;
   expect: Count;
-  lost: array [Seq] of boolean;
 
 
 function Xoff(p: Port): boolean;
@@ -57,12 +56,7 @@ end;
 
 procedure Push(p: Port; s: Slot);
 begin
-  if parent[p].count = DEPTH then
-    if p = 1 | reverse_alive then error "data FIFO overflow"; endif;
-    -- XOFF could not reach the chip, the packet is lost with the dead link
-    if s.kind = DATA then lost[s.seq] := true; endif;
-    return;
-  endif;
+  if parent[p].count = DEPTH then error "data FIFO overflow"; endif;
   parent[p].entry[parent[p].count] := s;
   parent[p].count := parent[p].count + 1;
 end;
@@ -79,9 +73,7 @@ begin
   switch s.kind
   case DATA:
     if s.seq < expect then error "duplicate or reordered packet"; endif;
-    for k: Seq do
-      if k >= expect & k < s.seq & !lost[k] then error "packet overtaken or lost"; endif;
-    endfor;
+    if s.seq > expect then error "packet overtaken or lost"; endif;
     expect := s.seq + 1;
   case FLUSH:
     if phase = FLUSH_WAIT then phase := RELEASE; else flush_seen := true; endif;
@@ -125,8 +117,7 @@ begin
   -- The upstream packet is handed to a port only when it starts, so a
   -- failover before that sends it on the new port after the hold.
   for p: Port do
-    ready[p] := !far_xoff[p] & !line[p].valid
-              & !(started[p] & Xoff(p) & (p = 1 | reverse_alive));
+    ready[p] := !far_xoff[p] & !line[p].valid & !(started[p] & Xoff(p));
     take[p] := output[p].valid & ready[p];
     sent[p] := output[p];
     free[p] := !output[p].valid | take[p];
@@ -198,8 +189,12 @@ begin
   -- flow control and lock
   if flow0 then far_xoff[0] := Xoff(0); started[0] := false; endif;
   if flow1 then far_xoff[1] := Xoff(1); started[1] := false; endif;
+  -- the far-end state of an unlocked port is XON from the next cycle, over
+  -- any state decoded in this one
   if failover then
     reverse_alive := false;
+    far_xoff[0] := false;
+    started[0] := false;
     up := 1;
     hold := true;
     flush_valid := true;
@@ -239,17 +234,11 @@ begin
   if phase != DONE | hold | release_pending | next_seq != PACKETS | local.valid then
     return false;
   endif;
-  for k: Seq do
-    if k >= expect & !lost[k] then return false; endif;
-  endfor;
+  if expect != PACKETS then return false; endif;
   for p: Port do
-    if line[p].valid | parent[p].count != 0 then return false; endif;
+    if line[p].valid | parent[p].count != 0 | output[p].valid then return false; endif;
   endfor;
-  -- a flush marker may stay behind a stale XOFF
-  if staged.valid | output[1].valid | (output[0].valid & reverse_alive) then
-    return false;
-  endif;
-  return true;
+  return !staged.valid;
 end;
 
 startstate "chip under the old parent"
@@ -279,7 +268,6 @@ begin
   phase := RUN;
   flush_seen := false;
   expect := 0;
-  for k: Seq do lost[k] := false; endfor;
 end;
 
 rule "finished"
@@ -304,4 +292,9 @@ end;
 
 liveness "traffic drains" Quiet();
 
+invariant "no flush marker waits behind the XOFF of a dead line"
+  reverse_alive | !output[0].valid | !far_xoff[0];
+
 cover "upstream packet waits through a failover" hold & staged.valid & up = 1;
+cover "flush marker in the old parent's spare slot"
+  parent[0].count = DEPTH & parent[0].entry[DEPTH - 1].kind = FLUSH;
