@@ -347,8 +347,7 @@ The marker waits for the far end's XON like any other packet, and a dead line
 can no longer bring one. So the receiver drops its far-end state to XON in
 the cycle after it loses lock or enters a soft link reset
 (``nbk_kgroup_extract`` clears ``far_xoff_reg`` in the port's reset and
-while ``locked`` is low), and keeps it there until the first XON, XOFF or
-good field group after it locks again. At a failover by loss of lock the
+while ``locked`` is low). At a failover by loss of lock the
 marker therefore starts as soon as the old line is free, whatever the parent
 sent last. The chip has started at most one packet after the parent's XOFF,
 so the marker lands in the eighth slot of the parent's data FIFO at worst.
@@ -393,9 +392,15 @@ has ended, and the chip executes it and replies on its new port. The route
 cut model (``make model``) runs this recovery with the queue and the test
 mode.
 
-After a relock the far end sends its state again for our first
-start-of-packet while it is at XOFF, and that takes under two packet times,
-so at most two packets start before the state arrives.
+A relock is the opposite case. The line is back, but the far end may have
+filled up while it was down, so ``far_unknown_reg`` holds the transmitter at
+XOFF from the cycle the receiver locks again until the first XON, XOFF or
+good field group arrives, at most 128 characters later. Without it a chip
+whose only upstream line dropped for a moment would fail over to the same
+port and send its flush marker and its FAILOVER report straight into a
+parent FIFO at its XOFF level, where the report can be dropped and the chip
+stays held with nobody told. The first lock after a reset still starts at
+XON, so bootstrap is as before.
 
 Configuration
 -------------

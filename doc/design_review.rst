@@ -8,7 +8,7 @@ that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 27 are faults found in the design after the RTL was written, in the same
 form. Rows 28 to 36 are faults found before the release in the
 specification's controller procedures and cases that no tile test had
-reached. Row 37 is a fault of the link layer's flow control. "Not yet" means
+reached. Rows 37 and 38 are faults of the link layer's flow control. "Not yet" means
 the covering test does not exist yet, and the README lists it.
 
 .. list-table::
@@ -395,8 +395,9 @@ the covering test does not exist yet, and the README lists it.
        move it, so the child stayed on the dead line for good.
      - high
      - The far-end state is XON in the cycle after the receiver loses lock or
-       enters a soft link reset, and until the first XON, XOFF or good field
-       group after it locks again. Commands that then reach a full command
+       enters a soft link reset. After a relock it is XOFF until the first
+       XON, XOFF or good field group, because the far end may have filled up
+       meanwhile (row 38). Commands that then reach a full command
        queue are dropped and counted in ``FIFO_OVERFLOW``, and the controller
        sends the releasing write again when it gets no reply (interface
        specification, Router, One-way link cut).
@@ -407,3 +408,16 @@ the covering test does not exist yet, and the README lists it.
        link unit). The route models (``make model``) run the recovery and
        the failover with the return to XON, and a scratch copy of the cut
        model in which the parent keeps its state deadlocks.
+   * - 38
+     - With the far-end state at XON after a loss of lock, a chip whose only
+       upstream line dropped for a few characters failed over to the same
+       port as soon as it locked again and sent its flush marker and its
+       FAILOVER report at once. With the parent's data FIFO at 7, the marker
+       took the last slot and the report was dropped, so the controller saw
+       a marker without a report and never cleared hold.
+     - high
+     - After a relock the far-end state is XOFF until the first XON, XOFF or
+       good field group, at most 128 characters. The first lock after a
+       reset still starts at XON.
+     - ``link_lock`` and ``link_reset`` (the line monitor follows the relock
+       rule), ``tile_failover``.
