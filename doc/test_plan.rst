@@ -412,3 +412,33 @@ modulo the channel count, so the stimulus at 64 channels is unchanged.
        ``tile_route_hold_commands``, ``tile_route_stale_probe``
      - ``tile_2x2_8``
      - As before, with random hits spread over 8 channels a chip.
+
+Replies at the controller
+-------------------------
+
+The tile benches account for every reply that reaches the controller. A
+command batch (``run_commands`` and every task built on it, such as
+``write_reg``, ``read_reg`` and ``expect_reg``) waits 30,000 cycles plus
+2,000 cycles a command from its sending and ends as soon as every command
+is answered. A command that has no reply by then fails as missing, and a
+reply that answers no open command of the batch fails as an extra, which is
+how a second execution shows. A reply that arrives after its batch has
+ended is late. It fails at the start of the next batch, or at the end of
+the test, which waits 3,000 cycles plus 600 cycles a hop of the deepest
+chip before it looks.
+
+A test that takes a reply outside a batch does so explicitly. It sends the
+command with ``send_owing`` and takes the reply with ``take_owed_replies``,
+for example a ``PORT_MODE`` write whose reply waits behind the test mode it
+sets, or it reads the reply queue itself, as the route-change ledger, the
+``SYNC_BASE`` broadcast, ``tile_queue_overflow`` and the throughput target
+do. A command that gets no reply is declared with ``send_unanswered`` or
+``expect_no_reply``, and a reply to it fails. This covers the hold write of
+a one-way cut, whose reply goes into the dead line, a held command that the
+chip refuses, a command for an ID that no chip has, commands that a port in
+loopback returns unread, commands that an injected bit flip spoils on the
+controller's link, and a ``PORT_MODE`` write whose reply leaves when the
+chip's own test mode ends but reaches a parent port that is still in PRBS.
+The receiver of a port in PRBS passes what it takes only to its checker, so
+that reply is lost, and the test finds it on the line instead, arriving
+before the parent's mode can have ended.

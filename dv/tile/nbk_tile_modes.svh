@@ -687,11 +687,19 @@ endtask
 // each ending by itself after PORT_TEST_TIME
 // -------------------------------------------------------------------
 
-// A command whose reply may wait behind a test mode is sent without the
-// command server; its reply is left for the next batch to drop
+// A write whose reply may wait behind a test mode is sent without the
+// command server. The test takes its reply with take_written_replies once
+// the mode has ended.
 task automatic send_only(int k, logic [7:0] addr, logic [31:0] data);
   /*verilator no_inline_task*/
-  u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[k], 1, addr, data));
+  send_owing(make_cmd(k, 1, addr, data));
+endtask
+
+task automatic take_written_replies(int limit, string what);
+  /*verilator no_inline_task*/
+  command_t writes [$];
+  take_owed_replies(limit, what, writes);
+  foreach (writes[i]) check_write_reply(writes[i], what);
 endtask
 
 task automatic read_one(int k, logic [7:0] addr, output logic [31:0] value);
@@ -726,7 +734,12 @@ task automatic test_modes_port_test();
     far_port = parent_port[child];
     line = line_into(far, far_port);
     started = now_edge();
-    send_only(child, NBK_REG_PORT_MODE, 32'(NBK_PORT_MODE_PRBS) << (2 * up_port[child]));
+
+    // The child's reply waits for its own PRBS to end, about 2,000 cycles
+    // before the parent's port toward it leaves PRBS, and is lost there
+    log_line(line);
+    send_unanswered(make_cmd(child, 1, NBK_REG_PORT_MODE,
+                             32'(NBK_PORT_MODE_PRBS) << (2 * up_port[child])));
     wait_cycles(2000);
     write_reg(far, NBK_REG_PORT_MODE, 32'(NBK_PORT_MODE_PRBS) << (2 * far_port));
     wait_cycles(2000);
@@ -766,6 +779,7 @@ task automatic test_modes_port_test();
 
     // Back to normal by itself: the child answers again
     while (now_edge() < started + 2000 + test_time + 3000) @(posedge clk);
+    expect_reply_lost_in_prbs(child, line, NBK_REG_PORT_MODE, started + 2000 + test_time, "PRBS");
     read_one(child, NBK_REG_ID_CODE, value);
     check(value == NBK_ID_CODE_VALUE,
           $sformatf("PRBS: chip %0d unreachable after the test time, ID_CODE %08h", child, value));
@@ -778,12 +792,14 @@ task automatic test_modes_port_test();
     send_only(ROOT, NBK_REG_PORT_MODE, 32'(NBK_PORT_MODE_LOOPBACK) << (2 * CTL_PORT));
     wait_cycles(3000);
     looped = u_ctl.packets_received;
-    for (int i = 0; i < 4; i++)
-      u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[ROOT], 0, NBK_REG_SCRATCH, 0));
+
+    // The root's port returns these unread, so none is executed
+    for (int i = 0; i < 4; i++) send_unanswered(make_cmd(ROOT, 0, NBK_REG_SCRATCH, 0));
     wait_cycles(4 * 400 + 1000);
     check(u_ctl.packets_received - looped == 4,
           $sformatf("loopback: %0d of 4 packets came back", u_ctl.packets_received - looped));
     while (now_edge() < started + test_time + 3000) @(posedge clk);
+    take_written_replies(BATCH_BASE_CYCLES, "loopback");
   end
 
   // Every link in normal mode again: traffic against the model

@@ -266,6 +266,7 @@ module nbk_tile_tb #(
   int ctl_received_at_clear = 0;
   int replies_received = 0;
   int commands_sent = 0;
+  int commands_unanswered = 0;
 
   // The monitor locks by the LOCK_CFG last written to the chip it stands for
   initial begin
@@ -314,11 +315,118 @@ module nbk_tile_tb #(
     longint reply_when;
   } command_t;
 
+  // A batch waits this long for its replies, counted from its sending
+  localparam int BATCH_BASE_CYCLES = 30000;
+  localparam int BATCH_CYCLES_PER_COMMAND = 2000;
+
+  // Reply accounting. A reply is taken by the batch that sent its command, by
+  // take_owed_replies for a command sent with send_owing, or by a test that
+  // reads the queue itself (the route ledger, a broadcast). Any other reply
+  // fails the test, at once during a batch, else at the start of the next
+  // batch or at the end of the test. A reply is late when it arrives after its
+  // batch has ended, because every command was answered or the bound ran out.
+  // A late reply to an answered command is an extra execution, and one to an
+  // unanswered command has already failed as missing.
+  command_t owed [$];
+  command_t unanswered [$];
+  command_t missed [$];
+  command_t answered [$];
+  localparam int ANSWERED_KEPT = 256;
+
+  // A command for no chip (k < 0) is answered only by its own ID
+  function automatic bit is_reply_of(rx_packet_t p, command_t c);
+    logic [6:0] source = p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO];
+    if (p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] != c.addr) return 0;
+    if (source == c.alt_source) return 1;
+    if (c.k >= 0 && c.k < CHIPS) return source == model.chip_id[c.k];
+    return source == c.id;
+  endfunction
+
+  function automatic bit is_owed(rx_packet_t p);
+    foreach (owed[i]) if (is_reply_of(p, owed[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic void note_answered(command_t c);
+    answered.push_back(c);
+    if (answered.size() > ANSWERED_KEPT) void'(answered.pop_front());
+  endfunction
+
+  function automatic void reject_reply(rx_packet_t p, string where);
+    string kind = "unexpected reply";
+    foreach (answered[i])
+      if (is_reply_of(p, answered[i])) kind = "extra reply to an answered command";
+    foreach (unanswered[i])
+      if (is_reply_of(p, unanswered[i])) kind = "reply to a command that expects none";
+    foreach (missed[i])
+      if (is_reply_of(p, missed[i])) kind = "late reply to a command already failed as missing";
+    fail($sformatf("%s: %s %s", where, kind, packet_str(p.kind, p.bits)));
+  endfunction
+
+  // Replies still waiting fail, except those a test owes itself
+  function automatic void reject_stray_replies(string where);
+    rx_packet_t kept [$];
+    foreach (replies[i])
+      if (is_owed(replies[i])) kept.push_back(replies[i]);
+      else reject_reply(replies[i], where);
+    replies = kept;
+  endfunction
+
+  function automatic void check_hops(rx_packet_t p, command_t c);
+    check(p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[c.k]),
+          $sformatf("chip %0d: reply with hop count %0d, expected %0d", c.k,
+                    p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[c.k]));
+  endfunction
+
+  // Takes every waiting reply that answers an open command of `commands`,
+  // oldest command first. Owed replies stay; any other reply fails at once.
+  function automatic int take_replies(ref command_t commands [$], input bit keep_others,
+                                      input string where);
+    rx_packet_t kept [$];
+    int taken = 0;
+    while (replies.size() > 0) begin
+      automatic rx_packet_t p = replies.pop_front();
+      automatic int found = -1;
+      foreach (commands[i]) begin
+        if (!commands[i].ok && is_reply_of(p, commands[i])) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        if (keep_others || is_owed(p)) kept.push_back(p);
+        else reject_reply(p, where);
+        continue;
+      end
+      commands[found].ok = 1;
+      commands[found].value = p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO];
+      commands[found].error = p.bits[NBK_REPLY_ERROR];
+      commands[found].reply_when = p.when;
+      taken++;
+      check_hops(p, commands[found]);
+    end
+    replies = kept;
+    return taken;
+  endfunction
+
+  function automatic void close_commands(ref command_t commands [$], input longint bound,
+                                         input string where);
+    foreach (commands[i]) begin
+      check(commands[i].ok, $sformatf("%s: chip %0d (ID %0d): no reply to %s of register %02h within %0d cycles",
+                                      where, commands[i].k, commands[i].id,
+                                      commands[i].write ? "write" : "read", commands[i].addr,
+                                      bound));
+      if (commands[i].ok) note_answered(commands[i]);
+      else missed.push_back(commands[i]);
+    end
+  endfunction
+
   task automatic run_commands(ref command_t commands [$]);
     /*verilator no_inline_task*/
     longint started;
+    longint bound = longint'(BATCH_BASE_CYCLES + BATCH_CYCLES_PER_COMMAND * commands.size());
     int open = commands.size();
-    replies.delete();
+    reject_stray_replies("before a command batch");
     commands_sent += commands.size();
     foreach (commands[i]) begin
       commands[i].ok = 0;
@@ -327,38 +435,70 @@ module nbk_tile_tb #(
                                                     commands[i].addr, commands[i].data));
     end
     started = now_edge();
-    while (open > 0 && now_edge() - started < 30000 + 2000 * commands.size()) begin
+    while (open > 0 && now_edge() - started < bound) begin
       @(posedge clk);
-      while (replies.size() > 0) begin
-        automatic rx_packet_t p = replies.pop_front();
-        automatic logic [6:0] source = p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO];
-        automatic logic [7:0] addr = p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO];
-        automatic int found = -1;
-        foreach (commands[i]) begin
-          if (!commands[i].ok && commands[i].addr == addr &&
-              (source == model.chip_id[commands[i].k] || source == commands[i].alt_source)) begin
-            found = i;
-            break;
-          end
-        end
-        if (found < 0) begin
-          fail($sformatf("unexpected reply %s", packet_str(p.kind, p.bits)));
-          continue;
-        end
-        commands[found].ok = 1;
-        commands[found].value = p.bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO];
-        commands[found].error = p.bits[NBK_REPLY_ERROR];
-        commands[found].reply_when = p.when;
-        open--;
-        check(p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[commands[found].k]),
-              $sformatf("chip %0d: reply with hop count %0d, expected %0d", commands[found].k,
-                        p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[commands[found].k]));
-      end
+      open -= take_replies(commands, 0, "during a command batch");
     end
-    foreach (commands[i])
-      check(commands[i].ok, $sformatf("chip %0d (ID %0d): no reply to %s of register %02h",
-                                      commands[i].k, commands[i].id,
-                                      commands[i].write ? "write" : "read", commands[i].addr));
+    close_commands(commands, bound, "command batch");
+  endtask
+
+  // A command sent outside a batch whose reply the test takes itself
+  task automatic send_owing(command_t c);
+    /*verilator no_inline_task*/
+    c.ok = 0;
+    c.sent_when = now_edge();
+    owed.push_back(c);
+    commands_sent++;
+    u_ctl.send_packet(NBK_KIND_CTRL, make_command(c.id, c.write, c.addr, c.data));
+  endtask
+
+  // Waits up to `limit` cycles for the reply of every command sent with
+  // send_owing and takes them, in sending order. Replies of no owed command
+  // are left for the next batch to reject.
+  task automatic take_owed_replies(int limit, string what, ref command_t taken [$]);
+    /*verilator no_inline_task*/
+    longint started = now_edge();
+    int open;
+    taken = owed;
+    owed.delete();
+    open = taken.size();
+    open -= take_replies(taken, 1, what);
+    while (open > 0 && now_edge() - started < limit) begin
+      @(posedge clk);
+      open -= take_replies(taken, 1, what);
+    end
+    close_commands(taken, limit, what);
+  endtask
+
+  // A command whose reply the specification lets go missing, or which is
+  // never executed. A reply that matches it fails the test.
+  function automatic void expect_no_reply(command_t c);
+    unanswered.push_back(c);
+    commands_unanswered++;
+  endfunction
+
+  task automatic send_unanswered(command_t c);
+    /*verilator no_inline_task*/
+    expect_no_reply(c);
+    u_ctl.send_packet(NBK_KIND_CTRL, make_command(c.id, c.write, c.addr, c.data));
+  endtask
+
+  // The replies that come in after the last batch, in the settle time of a
+  // route change, and the owed replies that no test took. A test that reads
+  // the reply queue itself counts what it owes in commands_sent.
+  task automatic finish_replies();
+    /*verilator no_inline_task*/
+    wait_cycles(3000 + 600 * depth_max());
+    foreach (owed[i])
+      fail($sformatf("end of the test: the reply owed by chip %0d to its %s of register %02h was never taken",
+                     owed[i].k, owed[i].write ? "write" : "read", owed[i].addr));
+    owed.delete();
+    reject_stray_replies("end of the test");
+    check(replies_received == commands_sent,
+          $sformatf("end of the test: %0d replies received for %0d commands that owe one",
+                    replies_received, commands_sent));
+    $display("replies: %0d received for %0d commands that owe one, %0d commands sent to get none",
+             replies_received, commands_sent, commands_unanswered);
   endtask
 
   function automatic command_t make_cmd(int k, bit write, logic [7:0] addr, logic [31:0] data,
@@ -433,15 +573,21 @@ module nbk_tile_tb #(
   // Bootstrap, probe and sync
   // -------------------------------------------------------------------
 
-  // Reply checks of write_reg, for a write sent in a batch
-  function automatic void check_write(command_t c);
+  // Reply checks of write_reg, for a write sent in a batch or owed to a test
+  function automatic void check_write_reply(command_t c, string what);
     reg_access_t access = reg_access(c.addr);
     if (!c.ok) return;
     check(c.error == (access == REG_NONE),
-          $sformatf("chip %0d: write %02h reply error bit %0d", c.k, c.addr, c.error));
+          $sformatf("%s: chip %0d: write %02h reply error bit %0d", what, c.k, c.addr, c.error));
     if (access == REG_RW)
       check((c.value & reg_mask(c.addr)) == (c.data & reg_mask(c.addr)),
-            $sformatf("chip %0d: write %02h = %08h replied %08h", c.k, c.addr, c.data, c.value));
+            $sformatf("%s: chip %0d: write %02h = %08h replied %08h", what, c.k, c.addr, c.data,
+                      c.value));
+  endfunction
+
+  function automatic void check_write(command_t c);
+    if (!c.ok) return;
+    check_write_reply(c, "batch");
     model.note_write(c.k, c.addr, c.data);
   endfunction
 
@@ -934,6 +1080,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_markers_")) run_markers_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
+    finish_replies();
     $display("checks %0d errors %0d", check_count, error_count);
     if (error_count == 0 && check_count > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -53,10 +53,9 @@ task automatic recover_one_way_cut(int c, int new_up, int limit, string what,
   wait_lock_lost_report(r.parent, r.port, limit, what);
   r.report_when = now_edge();
 
-  // Hold, unanswered
-  u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c], 1, NBK_REG_ROUTE,
-                                                32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));
-  commands_sent++;
+  // Hold. Its reply goes into the dead line, and check_cut finds it there as
+  // the last packet, so a copy of it at the controller fails.
+  send_unanswered(make_cmd(c, 1, NBK_REG_ROUTE, 32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));
   r.hold_sent_when = now_edge();
 
   // Every packet the parent took from the child has left it

@@ -370,7 +370,7 @@ class line_watch;
       in_packet = 0;
       p.kind = packet_kind;
       p.bits = packet_bits;
-      p.when = 0;
+      p.when = edges[9];
       p.crc_ok = packet_crc(packet_kind, packet_bits) == packet_bits[7:0];
       if (p.crc_ok) packets++;
       else crc_errors++;
@@ -711,11 +711,66 @@ typedef struct {
   longint end_at;       // the mode should end at this edge
   longint sent;
   longint bound;        // the write is executed by this edge
+  bit reply_lost;       // the reply reaches a parent port still in PRBS
+  longint parent_end_at;
 } mode_write_t;
 
 // Settling after a write: the command crosses at most two hops, and a forwarded
 // command must have left a port before that port enters a test mode
 localparam int WRITE_SETTLE = 2500;
+
+// A reply that waits for its chip's own test mode leaves when that mode ends.
+// If the parent's port toward the chip is in PRBS until later, the reply
+// reaches a receiver that passes its characters only to the PRBS checker.
+function automatic void mark_lost_replies(ref mode_write_t writes [$]);
+  foreach (writes[i]) begin
+    automatic int k = writes[i].k;
+    writes[i].reply_lost = 0;
+    if (!writes[i].reply_waits || k == ROOT) continue;
+    foreach (writes[j])
+      if (writes[j].k == parent[k] &&
+          writes[j].port_mode[2 * parent_port[k] +: 2] == NBK_PORT_MODE_PRBS &&
+          writes[j].end_at > writes[i].end_at) begin
+        writes[i].reply_lost = 1;
+        writes[i].parent_end_at = writes[j].end_at;
+      end
+  end
+endfunction
+
+// The watcher of the line logs every packet from now on
+function automatic void log_line(int line);
+  rx_watch[line].packet_log.delete();
+  rx_watch[line].log_packets = 1;
+endfunction
+
+// The reply of chip k to its write of addr went out on `line` and reached
+// the far end before `earliest_end`, the earliest end of the far port's PRBS
+function automatic void expect_reply_lost_in_prbs(int k, int line, logic [7:0] addr,
+                                                  longint earliest_end, string what);
+  int seen = 0;
+  rx_watch[line].log_packets = 0;
+  foreach (rx_watch[line].packet_log[i]) begin
+    automatic rx_packet_t p = rx_watch[line].packet_log[i];
+    if (!p.crc_ok || p.kind != NBK_KIND_CTRL ||
+        p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] != NBK_SUB_REPLY ||
+        p.bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] != model.chip_id[k] ||
+        p.bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] != addr)
+      continue;
+    seen++;
+    check(p.when < earliest_end,
+          $sformatf("%s: chip %0d reply to register %02h reached %s at edge %0d, the far port may have left PRBS at %0d",
+                    what, k, addr, line_name(line), p.when, earliest_end));
+  end
+  check(seen == 1, $sformatf("%s: %0d replies of chip %0d to register %02h on %s, expected the one lost in PRBS",
+                             what, seen, k, addr, line_name(line)));
+endfunction
+
+function automatic void check_lost_replies(ref mode_write_t writes [$], input string what);
+  foreach (writes[i])
+    if (writes[i].reply_lost)
+      expect_reply_lost_in_prbs(writes[i].k, up_line_of(writes[i].k), NBK_REG_PORT_MODE,
+                                writes[i].parent_end_at, what);
+endfunction
 
 // PORT_TEST_TIME of every chip in the schedule first, then each PORT_MODE
 // write in order, so that every mode ends near its own end_at
@@ -723,6 +778,7 @@ task automatic apply_modes(ref mode_write_t writes [$]);
   /*verilator no_inline_task*/
   command_t commands [$];
   longint start = now_edge() + 6000;
+  mark_lost_replies(writes);
   foreach (writes[i]) begin
     automatic longint at = start + longint'(i * WRITE_SETTLE);
     commands.push_back(make_cmd(writes[i].k, 1, NBK_REG_PORT_TEST_TIME, 32'(writes[i].end_at - at)));
@@ -733,7 +789,11 @@ task automatic apply_modes(ref mode_write_t writes [$]);
     check(now_edge() < at, "ports: the test-time writes took too long for the schedule");
     while (now_edge() < at) @(posedge clk);
     writes[i].sent = now_edge();
-    if (writes[i].reply_waits) begin
+    if (writes[i].reply_lost) begin
+      log_line(up_line_of(writes[i].k));
+      send_unanswered(make_cmd(writes[i].k, 1, NBK_REG_PORT_MODE, writes[i].port_mode));
+      writes[i].bound = writes[i].sent + WRITE_SETTLE;
+    end else if (writes[i].reply_waits) begin
       send_only(writes[i].k, NBK_REG_PORT_MODE, writes[i].port_mode);
       writes[i].bound = writes[i].sent + WRITE_SETTLE;
     end else begin
@@ -839,6 +899,7 @@ task automatic prbs_phase(int phase, string what);
 
   // Every mode ends by itself
   while (now_edge() < first_end + longint'(3000 * depth_max()) + 3000) @(posedge clk);
+  check_lost_replies(writes, what);
   foreach (writes[i])
     for (int p = 0; p < 4; p++)
       if (writes[i].port_mode[2 * p +: 2] == NBK_PORT_MODE_PRBS) begin
@@ -861,8 +922,9 @@ task automatic test_ports_prbs();
                             phase == 1 ? "PRBS on the lower-numbered end" :
                                          "PRBS on the higher-numbered end";
     prbs_phase(phase, what);
-    // Replies held by the test modes come back before the next batch
+    // Replies held by the test modes are out by now
     wait_cycles(4000);
+    take_written_replies(BATCH_BASE_CYCLES, what);
     check_port_counters(what);
   end
 
@@ -968,6 +1030,8 @@ task automatic test_ports_loopback();
   flip_lines(back_lines, '{FLIP_SUBSTITUTE, FLIP_DISPARITY, FLIP_CODE}, "loopback, on the way back");
 
   while (now_edge() < first_end + 4000 + 3000) @(posedge clk);
+  check_lost_replies(writes, "loopback");
+  take_written_replies(BATCH_BASE_CYCLES, "loopback");
   foreach (out_lines[i]) rx_watch[out_lines[i]].frame = 1;
   foreach (writes[i]) begin
     for (int p = 0; p < 4; p++) begin
@@ -999,9 +1063,12 @@ task automatic test_ports_loopback();
     rx_watch[LINE_CTL_DOWN].frame = 0;
     w.packet_log.delete();
     w.log_packets = 1;
+    // The root's port returns these unread, so none is executed
     for (int i = 0; i < 6; i++) begin
-      automatic logic [63:0] bits = make_command(model.chip_id[ROOT], 0, NBK_REG_SCRATCH, $urandom);
+      automatic command_t c = make_cmd(ROOT, 0, NBK_REG_SCRATCH, $urandom);
+      automatic logic [63:0] bits = make_command(c.id, c.write, c.addr, c.data);
       packets.push_back(bits);
+      expect_no_reply(c);
       u_ctl.send_packet(NBK_KIND_CTRL, bits);
     end
     wait_cycles(6 * NBK_CLOCKS_PER_PACKET + 1000);
@@ -1016,6 +1083,7 @@ task automatic test_ports_loopback();
                         packet_str(w.packet_log[i].kind, w.packet_log[i].bits),
                         packet_str(NBK_KIND_CTRL, packets[i])));
     while (now_edge() < sent + test_time + 3000) @(posedge clk);
+    take_written_replies(BATCH_BASE_CYCLES, "loopback on the controller's link");
     rx_watch[LINE_CTL_DOWN].frame = 1;
     read_one(ROOT, NBK_REG_ID_CODE, value);
     check(value == NBK_ID_CODE_VALUE,
@@ -1048,12 +1116,14 @@ task automatic controller_flip(int wanted, bit in_group, int index);
     // The root probes the controller, whose PROBE_REPLY carries the flip
     send_only(ROOT, NBK_REG_ACTION, 32'b1 << CTL_PORT);
   end else begin
-    send_only(ROOT, NBK_REG_SCRATCH, $urandom);
+    // The flip costs the command its CRC or cuts it, so the root drops it unanswered
+    send_unanswered(make_cmd(ROOT, 1, NBK_REG_SCRATCH, $urandom));
   end
   wait_cycles(FLIP_SPACING);
   check(u_ctl.flips_done == done + 1 && u_ctl.flip_class < 0,
         $sformatf("counters: the controller's flip of class %0d was not sent", wanted));
   u_ctl.flip_class = -1;
+  take_written_replies(BATCH_BASE_CYCLES, "counters, controller flip");
 endtask
 
 task automatic test_ports_counters();

@@ -92,8 +92,9 @@ task automatic test_queue_overflow();
   u_rogue.wait_tx_empty();
   wait_cycles(1000);
 
-  // FIFO_LEVEL is read while the queue is full, and its reply waits for the release
-  replies.delete();
+  // FIFO_LEVEL is read while the queue is full, and its reply waits for the
+  // release. The loop below takes every reply that comes in the meantime.
+  reject_stray_replies("queue, before the blocked read");
   u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[ROGUE_CHIP], 0, level_addr, 32'h0));
   commands_sent++;
   wait_cycles(5000);

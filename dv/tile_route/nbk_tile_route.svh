@@ -227,10 +227,10 @@ endfunction
 
 // The ledger: commands in sending order, the replies they owe in the order
 // each chip sends them, and every reply that came back. The bench's command
-// tasks match a reply by chip and address only and drop late replies at the
-// next batch, so a second execution of a ROUTE write would pass there as the
-// reply of the ROUTE read that follows it. Here every reply is kept and
-// counted.
+// tasks match a reply by chip and address only. A second execution of a
+// ROUTE write that arrives while the ROUTE read after it waits is taken as
+// the read's reply, and only the read's own reply then fails, as an extra.
+// Here every reply is kept and checked in order, with its value and hop count.
 held_command_t route_sent [$];
 held_command_t route_owed [$];
 rx_packet_t route_got [$];
@@ -248,10 +248,12 @@ function automatic void ledger_start();
   while (replies.size() > 0) route_got.push_back(replies.pop_front());
 endfunction
 
+// A held command that the chip refuses gets no reply (Hold and ordered route change)
 task automatic ledger_send(held_command_t c);
   /*verilator no_inline_task*/
   route_sent.push_back(c);
-  commands_sent++;
+  if (c.executed) commands_sent++;
+  else expect_no_reply(make_cmd(c.k, c.write, c.addr, c.data));
   u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c.k], c.write, c.addr, c.data));
 endtask
 
@@ -1636,9 +1638,14 @@ task automatic run_loop(string what);
   foreach (kills[k, p]) expected_total += kills[k][p];
   check(expected_total > 0, $sformatf("%s: bench loop predicts no hop kill", what));
 
-  // A write for an ID no chip has goes round until the hop limit drops it
+  // A write for an ID no chip has goes round until the hop limit drops it,
+  // and nothing answers it
   model.start_window();
-  u_ctl.send_packet(NBK_KIND_CTRL, make_command(7'd120, 1, NBK_REG_SCRATCH, 32'h1234_5678));
+  begin
+    automatic command_t nobody = make_cmd(ROOT, 1, NBK_REG_SCRATCH, 32'h1234_5678, 7'd120);
+    nobody.k = -1;
+    send_unanswered(nobody);
+  end
   wait_cycles(32 * 900);
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
 

@@ -343,32 +343,35 @@ task automatic test_throughput();
   // Triggered readout with no trigger discards what a buffer still holds. The
   // writes go out back to back and their replies are collected after the
   // drain, because replies from deep chips wait behind full FIFOs for longer
-  // than a command batch allows.
-  replies.delete();
+  // than a command batch allows. One reply of each chip is taken here, and
+  // any other reply then fails.
+  reject_stray_replies("throughput, before the MODE writes");
   foreach (bfs_order[i])
-    if (!in_list(bfs_order[i], drained))
+    if (!in_list(bfs_order[i], drained)) begin
       u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[bfs_order[i]], 1, NBK_REG_MODE,
                                                     mode_triggered));
+      commands_sent++;
+    end
   drain(NBK_ERR_HOLDOFF_CYCLES);
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
   drain();
   foreach (bfs_order[i]) begin
     automatic int k = bfs_order[i];
     automatic int answers = 0;
+    automatic rx_packet_t others [$];
     if (in_list(k, drained)) continue;
     foreach (replies[j])
-      if (replies[j].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[k] &&
+      if (answers == 0 && replies[j].bits[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] == model.chip_id[k] &&
           replies[j].bits[NBK_REPLY_ADDR_HI:NBK_REPLY_ADDR_LO] == NBK_REG_MODE &&
           replies[j].bits[NBK_REPLY_DATA_HI:NBK_REPLY_DATA_LO] == mode_triggered &&
           !replies[j].bits[NBK_REPLY_ERROR])
         answers++;
-    check(answers == 1, $sformatf("throughput: chip %0d answered the MODE write %0d times", k,
-                                  answers));
+      else others.push_back(replies[j]);
+    replies = others;
+    check(answers == 1, $sformatf("throughput: chip %0d did not answer the MODE write", k));
     model.note_write(k, NBK_REG_MODE, mode_triggered);
   end
-  check(replies.size() == CHIPS - drained.size(),
-        $sformatf("throughput: %0d replies to %0d MODE writes", replies.size(),
-                  CHIPS - drained.size()));
+  reject_stray_replies("throughput, after the MODE writes");
 
   // Overflow accounting per chip
   commands.delete();

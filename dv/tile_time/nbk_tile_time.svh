@@ -9,8 +9,9 @@ task automatic write_sync_base(logic [31:0] value);
   int open = CHIPS;
   longint started = now_edge();
   foreach (replied[k]) replied[k] = 0;
-  replies.delete();
+  reject_stray_replies("SYNC_BASE broadcast");
   u_ctl.send_packet(NBK_KIND_CTRL, make_command(NBK_CHIP_ID_BROADCAST, 1, NBK_REG_SYNC_BASE, value));
+  commands_sent += CHIPS;
   while (open > 0 && now_edge() - started < 30000) begin
     @(posedge clk);
     while (replies.size() > 0) begin
