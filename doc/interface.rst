@@ -533,7 +533,11 @@ data character with 4 or more wrong bits counts all its wrong bits and then
 seeds the checker again from itself. A character with a code error advances
 the sequence and counts no PRBS error. The checker runs only while the
 receiver is locked and takes its first data character after lock as a new
-seed.
+seed. In PRBS mode, as in loopback, the receiver's packet and K-group
+paths are idle, so a packet or K-group that arrives then is lost and counted
+nowhere. For example, when the controller sets a chip's upstream port and
+then the parent's port toward it to PRBS, the chip's mode ends first, and the
+reply it then sends reaches a parent port that is still in PRBS and is lost.
 In loopback, characters with a code error are not sent back, and the
 transmitter sends IDLE when it has nothing to return. A mode change takes
 effect at the first character boundary outside a packet or group. In a test
