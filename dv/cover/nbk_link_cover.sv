@@ -54,6 +54,7 @@ module nbk_link_rx_cover (
     input logic clk,
     input logic rst,
     input logic locked,
+    input logic far_xoff,
     input logic prbs_mode,
     input logic dec_valid,
     input logic prbs_error_event
@@ -73,6 +74,10 @@ module nbk_link_rx_cover (
   c_rx_prbs_error :
   cover property (@(posedge clk) disable iff (!active) prbs_error_event);
 
+  // The far end's XOFF still held in the first cycle without lock
+  c_rx_unlocked_far_xoff :
+  cover property (@(posedge clk) disable iff (!active) !locked && far_xoff);
+
 endmodule
 
 bind nbk_link_tx nbk_link_tx_cover u_link_tx_cover (
@@ -88,6 +93,7 @@ bind nbk_link_rx nbk_link_rx_cover u_link_rx_cover (
     .clk             (clk),
     .rst             (rst),
     .locked          (locked),
+    .far_xoff        (far_xoff),
     .prbs_mode       (prbs_mode),
     .dec_valid       (dec_valid),
     .prbs_error_event(prbs_error_event)

@@ -5,7 +5,9 @@ module nbk_router_port_cover (
     input logic       xoff_reg,
     input logic       xoff_next,
     input logic [3:0] data_occupancy_next,
-    input logic [2:0] command_occupancy_next
+    input logic [2:0] command_occupancy_next,
+    input logic       is_upstream,
+    input logic       fifo_overflow_event
 );
 
   // Cycles before the first reset hold power-up state and reach nothing
@@ -25,6 +27,11 @@ module nbk_router_port_cover (
   cover property (@(posedge clk) disable iff (!active)
       !xoff_reg && xoff_next && command_occupancy_next >= 3'd2);
 
+  // A command dropped at the full command queue of the upstream port, which
+  // flow control no longer protects once the far end has lost lock
+  c_command_queue_overflow :
+  cover property (@(posedge clk) disable iff (!active) is_upstream && fifo_overflow_event);
+
 endmodule
 
 bind nbk_router_port nbk_router_port_cover u_router_port_cover (
@@ -33,5 +40,7 @@ bind nbk_router_port nbk_router_port_cover u_router_port_cover (
     .xoff_reg              (xoff_reg),
     .xoff_next             (xoff_next),
     .data_occupancy_next   (data_occupancy_next),
-    .command_occupancy_next(command_occupancy_next)
+    .command_occupancy_next(command_occupancy_next),
+    .is_upstream           (is_upstream),
+    .fifo_overflow_event   (fifo_overflow_event)
 );

@@ -50,6 +50,8 @@ module nbk_link_line #(
   int unsigned delay_cycles = 0;
   int unsigned phase_ps = 5000;
   bit history[64];
+  longint dead_from = -1;
+  longint dead_until = -1;
   bit flip_at[longint];
   longint arrival_of[longint];
   longint last_input_out = -1;
@@ -64,7 +66,7 @@ module nbk_link_line #(
       @(posedge clk);
       #(phase_ps * 1ps);
       now_cycle = cycle;
-      history[now_cycle%64] = line_in;
+      history[now_cycle%64] = line_in && !dead_at(now_cycle);
       source = now_cycle - longint'(delay_cycles);
       if (source >= 0) begin
         line_out = history[source%64] ^ flip_at.exists(source);
@@ -79,6 +81,21 @@ module nbk_link_line #(
   function automatic bit [15:0] res_at(longint at_cycle);
     return 16'(res_offset + 16'(at_cycle));
   endfunction
+
+  // A dead line carries 0 from its input end, from the value on the wire in
+  // cycle from_cycle on, until the line is revived
+  function automatic bit dead_at(longint at_cycle);
+    return dead_from >= 0 && at_cycle >= dead_from && (dead_until < 0 || at_cycle < dead_until);
+  endfunction
+
+  task automatic set_dead(bit dead, longint from_cycle);
+    if (dead) begin
+      dead_from = from_cycle;
+      dead_until = -1;
+    end else begin
+      dead_until = from_cycle;
+    end
+  endtask
 
   task automatic set_line(int unsigned whole_cycles, int unsigned phase);
     delay_cycles = whole_cycles;
@@ -145,6 +162,7 @@ module nbk_link_line #(
     bit settled;
     bit [7:0] drift;
     bit level;
+    bit by_lock;
   } event_t;
 
   event_t expected_q[NUM_QUEUES][$];
@@ -154,6 +172,7 @@ module nbk_link_line #(
 
   // Expected counts and seen counts since the last mark
   int exp_code, exp_disp, exp_field, exp_abort, exp_lost, exp_packets, exp_crc_bad;
+  int exp_far_unlocked;
   int seen_code, seen_disp, seen_field, seen_abort, seen_abort_event, seen_lost, seen_packets;
   int seen_crc_bad, seen_prbs;
   int total_packets, total_kgroups;
@@ -255,6 +274,18 @@ module nbk_link_line #(
     exp_lost++;
     item.level = 0;
     push_expected(Q_LOCK, item);
+
+    // The far-end state is XON from the cycle after the first one without lock
+    if (far_state) begin
+      far_state = 0;
+      item = timed(char_arrival);
+      item.earliest++;
+      item.deadline++;
+      item.level = 0;
+      item.by_lock = 1;
+      push_expected(Q_FAR, item);
+      exp_far_unlocked++;
+    end
     if (in_packet) begin
       item = timed(char_arrival);
       item.abort = 1;
@@ -555,12 +586,21 @@ module nbk_link_line #(
         got.settled = want.settled;
         kg_log.push_back(got);
       end
+      Q_FAR: begin
+        `NBK_CHECK_EQ(got.level, want.level, {where, " level"});
+        if (want.by_lock) begin
+          `NBK_CHECK(got.at == lock_fell_at + 1, $sformatf(
+                     "%s returns to XON in cycle %0d, the receiver is unlocked from cycle %0d",
+                     where, got.at, lock_fell_at));
+        end
+      end
       default: `NBK_CHECK_EQ(got.level, want.level, {where, " level"});
     endcase
   endfunction
 
   bit far_last;
   bit locked_last;
+  longint lock_fell_at = -1;
   bit grid_seen = 0;
   bit source_hist[16];
 
@@ -584,7 +624,7 @@ module nbk_link_line #(
 
     // Source bits, one a cell. The grid is known from the third bit of the
     // first character, so its first two cells are taken from the history.
-    source_hist[sample_cycle%16] = line_in ^ flip_at.exists(sample_cycle);
+    source_hist[sample_cycle%16] = (line_in && !dead_at(sample_cycle)) ^ flip_at.exists(sample_cycle);
     if (grid_valid && !grid_seen) begin
       longint last_cell = sample_cycle - (sample_cycle - longint'(grid_phase)) % NBK_CLOCKS_PER_BIT;
       grid_seen = 1;
@@ -599,7 +639,7 @@ module nbk_link_line #(
     end
     if (grid_valid && sample_cycle % NBK_CLOCKS_PER_BIT == longint'(grid_phase)) begin
       line_bit_t line_bit;
-      line_bit.value = line_in ^ flip_at.exists(sample_cycle);
+      line_bit.value = (line_in && !dead_at(sample_cycle)) ^ flip_at.exists(sample_cycle);
       line_bit.cell_start = sample_cycle;
       line_bit.arrival = -1;
       bit_q.push_back(line_bit);
@@ -657,6 +697,13 @@ module nbk_link_line #(
       if (locked !== locked_last) begin
         item.level = locked;
         push_seen(Q_LOCK, item);
+        if (locked === 1'b0) lock_fell_at = sample_cycle;
+      end
+
+      // No XOFF is kept past a cycle without lock
+      if (locked_last === 1'b0 && far_xoff !== 1'b0) begin
+        `NBK_ERROR($sformatf("%s far_xoff %b in cycle %0d, after a cycle without lock", NAME,
+                             far_xoff, sample_cycle));
       end
       if (trace && (code_error_event || disp_error_event || lock_lost_event || m_pkt_abort))
         $display("%s receiver: cycle %0d code %0d disparity %0d lock lost %0d abort %0d", NAME,
@@ -728,6 +775,7 @@ module nbk_link_line #(
     exp_lost = 0;
     exp_packets = 0;
     exp_crc_bad = 0;
+    exp_far_unlocked = 0;
     seen_code = 0;
     seen_disp = 0;
     seen_field = 0;

@@ -974,6 +974,175 @@
     check_all("throughput");
   endtask
 
+  // Far-end XOFF given up without lock. A holds B's transmitter with XOFF,
+  // then receiver B loses lock by code errors, by a dead line and by a soft
+  // reset of the receiver. Each time far_xoff of B must return to XON in the
+  // cycle after the first one without lock (the first one in reset), the
+  // held packet must start, and after the relock the state must stay XON
+  // until A's next flow-control character.
+
+  localparam int UNLOCK_ERRORS = 3;
+  localparam int FAR_BOUND = NBK_CLOCKS_PER_CHAR + 13 + 52;
+
+  task automatic hold_b_by_xoff(string what, output int sop_before);
+    mid_char(0);
+    local_xoff_a = 1;
+    wait_for({what, ": XOFF from A at B"}, FAR_BOUND, far_xoff_b, 1'b1);
+    sop_before = u_txmon_b.stat_sop;
+    u_drv_b.send_packet(random_packet(NBK_KIND_CTRL, 1), NBK_KIND_CTRL);
+    tick(NBK_CLOCKS_PER_PACKET);
+    `NBK_CHECK(xoff_wait_b === 1'b1 && u_drv_b.pending_packets() == 1 &&
+               u_txmon_b.stat_sop == sop_before, $sformatf(
+               "%s: B does not hold its packet under XOFF (xoff_wait %b, %0d waiting, %0d started)",
+               what, xoff_wait_b, u_drv_b.pending_packets(), u_txmon_b.stat_sop - sop_before));
+  endtask
+
+  // Code errors on A's next characters, as many as B needs to lose lock
+  task automatic flip_until_unlocked();
+    int placed = 0;
+    while (placed < UNLOCK_ERRORS) begin
+      int position;
+      @(u_txmon_a.predicted);
+      if (!u_txmon_a.pred_ok) continue;
+      position = pick_flip(u_txmon_a.last_code, u_txmon_a.pred_code, u_txmon_a.pred_rd, FLIP_CODE,
+                           placed);
+      if (position < 0) continue;
+      u_path_ab.flip_cell(u_txmon_a.pred_commit + NBK_CLOCKS_PER_BIT * position);
+      placed++;
+    end
+  endtask
+
+  // The line from A dies or comes back at the start of A's next character
+  task automatic line_ab_dead(bit dead);
+    @(u_txmon_a.predicted);
+    u_path_ab.set_dead(dead, u_txmon_a.pred_commit);
+  endtask
+
+  // The held packet starts at B's first character boundary that sees XON, or
+  // at the next one if a flow-control character is due there
+  task automatic expect_held_start(string what, int sop_before, longint xon_from);
+    longint commit;
+    int waited = 0;
+    while (u_txmon_b.stat_sop == sop_before && waited < 3 * NBK_CLOCKS_PER_CHAR) begin
+      tick();
+      waited++;
+    end
+    if (u_txmon_b.stat_sop == sop_before) begin
+      `NBK_ERROR($sformatf("%s: the packet held at B does not start after far_xoff cleared in cycle %0d",
+                           what, xon_from));
+      return;
+    end
+    commit = u_txmon_b.sop_commits[$];
+    `NBK_CHECK(commit > xon_from && commit <= xon_from + 2 * NBK_CLOCKS_PER_CHAR + 1, $sformatf(
+               "%s: the packet held at B starts at edge %0d, far_xoff cleared in cycle %0d", what,
+               commit, xon_from));
+    $display("link_unlock_xon: %s, far_xoff of B cleared in cycle %0d, held packet started at edge %0d",
+             what, xon_from, commit);
+  endtask
+
+  // First XON or XOFF that A committed at or after an edge, -1 for none
+  function automatic longint first_fc_commit(longint from);
+    foreach (u_txmon_a.sent_log[i])
+      if (u_txmon_a.sent_log[i].commit >= from && u_txmon_a.sent_log[i].k &&
+          u_txmon_a.sent_log[i].value inside {NBK_K_XON, NBK_K_XOFF})
+        return u_txmon_a.sent_log[i].commit;
+    return -1;
+  endfunction
+
+  // After the relock B keeps XON though A is at XOFF, until A sends its
+  // state again: here a resent XOFF, then a XON
+  task automatic follow_after_relock(string what, longint unlocked);
+    longint relocked, resend, rise;
+    wait_for({what, ": relock of receiver B"}, 4000, locked_b, 1'b1);
+    relocked = cycle;
+    tick(200);
+
+    // A's last XOFF went out before the loss of lock and its refresh is far off
+    `NBK_CHECK(first_fc_commit(unlocked - NBK_CLOCKS_PER_CHAR) < 0, $sformatf(
+               "%s: A sent XON or XOFF at edge %0d, between the loss of lock and the resend",
+               what, first_fc_commit(unlocked - NBK_CLOCKS_PER_CHAR)));
+    `NBK_CHECK(local_xoff_a && far_xoff_b === 1'b0, $sformatf(
+               "%s: far_xoff of B is %b 200 cycles after the relock in cycle %0d", what, far_xoff_b,
+               relocked));
+    mid_char(0);
+    resend = cycle;
+    local_resend_a = 1;
+    tick();
+    local_resend_a = 0;
+    wait_for({what, ": resent XOFF from A at B"}, FAR_BOUND, far_xoff_b, 1'b1);
+    rise = cycle;
+    `NBK_CHECK(first_fc_commit(resend) > resend && first_fc_commit(resend) < rise, $sformatf(
+               "%s: far_xoff of B set in cycle %0d, A's next flow-control character at edge %0d",
+               what, rise, first_fc_commit(resend)));
+    mid_char(0);
+    local_xoff_a = 0;
+    wait_for({what, ": XON from A at B"}, FAR_BOUND, far_xoff_b, 1'b0);
+    $display("link_unlock_xon: %s, relocked in cycle %0d, far_xoff set again in cycle %0d by the XOFF of edge %0d",
+             what, relocked, rise, first_fc_commit(resend));
+  endtask
+
+  task automatic test_unlock_xon();
+    int sop_before;
+    longint unlocked, xon_from, reset_at;
+    lock_errors_b = 8'(UNLOCK_ERRORS);
+    lock_window_b = 16'd16;
+    u_path_ab.set_line(6, 7000);
+    u_path_ba.set_line(4, 3000);
+    bring_up();
+
+    // Code errors
+    hold_b_by_xoff("code errors", sop_before);
+    flip_until_unlocked();
+    wait_for("code errors: loss of lock of receiver B", 3 * NBK_CLOCKS_PER_CHAR + 60, locked_b, 1'b0);
+    unlocked = cycle;
+    `NBK_CHECK(far_xoff_b === 1'b1, "code errors: far_xoff of B in the first cycle without lock");
+    wait_for("code errors: XON at B after the loss of lock", 4, far_xoff_b, 1'b0);
+    xon_from = cycle;
+    `NBK_CHECK_EQ(xon_from, unlocked + 1, "code errors: cycle in which far_xoff of B returns to XON");
+    expect_held_start("code errors", sop_before, xon_from);
+    follow_after_relock("code errors", unlocked);
+    tick(400);
+
+    // Dead line, revived once the held packet has started
+    hold_b_by_xoff("dead line", sop_before);
+    line_ab_dead(1);
+    wait_for("dead line: loss of lock of receiver B", (UNLOCK_ERRORS + 2) * NBK_CLOCKS_PER_CHAR + 60,
+             locked_b, 1'b0);
+    unlocked = cycle;
+    `NBK_CHECK(far_xoff_b === 1'b1, "dead line: far_xoff of B in the first cycle without lock");
+    wait_for("dead line: XON at B after the loss of lock", 4, far_xoff_b, 1'b0);
+    xon_from = cycle;
+    `NBK_CHECK_EQ(xon_from, unlocked + 1, "dead line: cycle in which far_xoff of B returns to XON");
+    expect_held_start("dead line", sop_before, xon_from);
+    tick(NBK_CLOCKS_PER_PACKET);
+    `NBK_CHECK(locked_b === 1'b0 && far_xoff_b === 1'b0, "dead line: B relocked or XOFF on a dead line");
+    line_ab_dead(0);
+    follow_after_relock("dead line", unlocked);
+    tick(400);
+
+    // Soft reset of receiver B: XON from its first cycle in reset
+    hold_b_by_xoff("receiver reset", sop_before);
+    mid_char(1);
+    rx_rst_b = 1;
+    reset_at = cycle + 1;
+    `NBK_CHECK(far_xoff_b === 1'b1, "receiver reset: far_xoff of B before the reset");
+    tick();
+    `NBK_CHECK(far_xoff_b === 1'b0 && locked_b === 1'b0, $sformatf(
+               "receiver reset: far_xoff %b locked %b in the first cycle in reset (%0d)", far_xoff_b,
+               locked_b, cycle));
+    expect_held_start("receiver reset", sop_before, reset_at);
+    while (cycle < reset_at + NBK_LINK_RESET_CYCLES) tick();
+    rx_rst_b = 0;
+    follow_after_relock("receiver reset", reset_at);
+
+    drain();
+    check_all("unlock_xon");
+    $display("link_unlock_xon: %0d returns to XON by loss of lock expected on the line from A, %0d lock losses",
+             u_path_ab.exp_far_unlocked, u_path_ab.exp_lost);
+    `NBK_CHECK_EQ(u_path_ab.exp_far_unlocked, 2, "returns to XON by loss of lock");
+    `NBK_CHECK_EQ(u_path_ab.exp_lost, 2, "lock losses of receiver B");
+  endtask
+
   initial begin
     void'($urandom(nbk_tb_pkg::tb_seed()));
     if (!$value$plusargs("test=%s", test_name)) test_name = "packets";
@@ -990,6 +1159,7 @@
       "grid": test_grid();
       "prbs": test_prbs();
       "loopback": test_loopback();
+      "unlock_xon": test_unlock_xon();
       default: `NBK_ERROR($sformatf("unknown test %s", test_name));
     endcase
     `NBK_FINISH;

@@ -25,4 +25,5 @@ $(eval $(call LINK_TEST,throughput,18))
 $(eval $(call LINK_TEST,prbs,19))
 $(eval $(call LINK_TEST,loopback,20))
 $(eval $(call LINK_TEST,grid,21))
+$(eval $(call LINK_TEST,unlock_xon,22))
 
