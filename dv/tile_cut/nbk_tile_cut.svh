@@ -698,10 +698,18 @@ task automatic test_cut_queue();
            what, c, xoff_at, up_line, parent[c], cut);
 
   recover_cut_resend(c, NBK_PORT_WEST, 30000, what, r, first_release, second_release, complete);
+  if (!complete) begin
+    int commands_down = 0;
+    for (int i = parent_from; i < u_route_parent.rx_q.size(); i++)
+      if (is_command_packet(u_route_parent.rx_q[i]) && u_route_parent.rx_q[i].when > cut)
+        commands_down++;
+    fail($sformatf("%s: recovery stopped %0d cycles after the cut; the parent sent %0d commands down to chip %0d after the cut",
+                   what, now_edge() - cut, commands_down, c));
+    return;
+  end
   $display("%s: LOCK_LOST report %0d, hold sent %0d, releasing writes sent %0d and %0d, reply %0d cycles after the cut, first FIFO_LEVEL %0d",
            what, r.report_when - cut, r.hold_sent_when - cut, first_release - cut,
            (second_release >= 0) ? second_release - cut : -1, r.released_when - cut, r.first_level);
-  if (!complete) return;
 
   // Replies after the release come through the new parent
   expect_reg(c, NBK_REG_ROUTE, 32'(1 << NBK_PORT_WEST) | (32'(NBK_PORT_WEST) << 12) | (32'b1 << 14));
