@@ -133,6 +133,16 @@ whether a point was reached and by which tests.
        ``c_route_change_with_backlog`` (the releasing write moves the held
        chip with its backlog)
      - ``tile_cut_one_way``
+   * - far-end state back at XON when the receiver loses lock or enters a
+       soft link reset
+     - ``c_rx_unlocked_far_xoff`` (the far end's XOFF still held in the
+       first cycle without lock)
+     - ``link_unlock_xon``, ``tile_cut_queue``
+   * - command queue overflow after a one-way cut, and the releasing write
+       sent again
+     - ``c_command_queue_overflow`` (a packet dropped at the full queue of
+       the upstream port), ``cg_error_class.class_code.fifo_overflow``
+     - ``tile_cut_queue``
    * - counter wrap inside a trigger window
      - ``c_trigger_window_spans_wrap``
      - ``tile_time_wrap``, ``matcher_wrap``
@@ -220,6 +230,63 @@ the test on a copy of the tree with one of three deliberate test bugs in the
 test itself: the loss counted as ``PKT_OUT`` - ``PKT_IN`` - ``ABORT``, the
 recovery without hold, and the recovery without step 2. The test must fail
 on each.
+
+``link_unlock_xon`` holds a packet in transmitter B with XOFF from A and
+then makes receiver B lose lock, first by three code errors with
+``LOCK_CFG.errors`` at 3, then by a dead line from A, and last by a reset of
+receiver B alone. Each time ``far_xoff`` of B must still be set in the first
+cycle without lock and clear in the next one (in the reset, from its first
+cycle), and the held packet must start at B's first character boundary that
+sees XON, or at the next one when a flow-control character is due there.
+After the relock B must stay at XON although A's state is XOFF, until A
+sends its XOFF again, which B must then follow. The line model of the link
+bench applies the rule in every link test. It expects ``far_xoff`` at 0 in
+every cycle after a cycle without lock, and a return to XON by loss of lock
+exactly one cycle after ``locked`` falls.
+
+``tile_cut_queue`` uses the rogue far end on the free south port of the chip
+at row 1, column 1 as a chip below that chip. The chip's ``COMMAND_MASK``
+holds only that port, so the chip forwards there every command for another
+ID, and the port is in PRBS mode for a ``PORT_TEST_TIME`` of 24,000 cycles,
+so the forwarded commands wait in the chip's command queue. Three commands
+for the rogue's ID (100) are sent. In the run with seed 92, two of them are
+in the queue at the cut, which holds the chip's upstream port at XOFF, and
+the third waits in the parent. The line from the chip to its parent is cut
+four characters into one of the chip's packets while every chip streams.
+Once the parent has lost lock its far-end state toward the chip is XON
+again, so it forwards the third command, the hold write and the releasing
+write. The hold write takes the fourth slot and the releasing write is
+dropped. The controller follows the recovery of the specification and sends
+the releasing write again when it has had no reply for ``PORT_TEST_TIME``
+plus four command times and a round trip. The test checks the following.
+
+* The test replays the command queue from the commands that a monitor saw
+  the parent send down the line, the PRBS window and the times at which the
+  forwarded commands reach the rogue. It fails when two of these events come
+  within 100 cycles of each other, because the replay cannot order them. At
+  least two commands must be in the queue at the cut, exactly the first
+  releasing write must be dropped, and ``FIFO_OVERFLOW`` of the chip's north
+  port must rise by the number dropped. The chip's ``FIFO_OVERFLOW`` reports,
+  lost on the dead line or received by the controller, must count the same.
+* The lost packets are those that the monitor of the chip's north line saw
+  start on the dead line. They may only be hits, which the scoreboard must
+  find missing and nothing else, the ``FIFO_OVERFLOW`` report and, last, the
+  hold reply. ``PKT_OUT`` of the chip's north port must equal every packet
+  that monitor saw, ``PKT_IN`` of the parent's port those that reached the
+  parent before the cut, and their difference the lost ones. The parent's
+  ``ABORT`` rises by the packet in progress at the cut.
+* Every command is executed at most once. After the cut the chip's replies
+  on its north line are the hold reply alone, and those on its west line are
+  the releasing reply followed by the replies to the reads sent after it, in
+  order. The rogue receives each of its three commands once, in order, after
+  the PRBS mode has ended.
+
+Both tests were also run on a copy of the tree whose receiver keeps the far
+end's XOFF without lock, a deliberate test bug made by reverting the
+receiver change there. ``link_unlock_xon`` fails there at its first loss of
+lock. In ``tile_cut_queue`` the parent sends the chip no command after the
+cut and the ``FIFO_LEVEL`` read of the parent in step 2 gets no reply, so
+the test fails there.
 
 ``tile_markers_full`` holds the root's hit buffer full in triggered readout
 with ``LATENCY`` at 16,383, so nothing leaves the banks for about 16,700
