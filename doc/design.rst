@@ -392,15 +392,16 @@ has ended, and the chip executes it and replies on its new port. The route
 cut model (``make model``) runs this recovery with the queue and the test
 mode.
 
-A relock is the opposite case. The line is back, but the far end may have
-filled up while it was down, so ``far_unknown_reg`` holds the transmitter at
-XOFF from the cycle the receiver locks again until the first XON, XOFF or
-good field group arrives, at most 128 characters later. Without it a chip
-whose only upstream line dropped for a moment would fail over to the same
-port and send its flush marker and its FAILOVER report straight into a
-parent FIFO at its XOFF level, where the report can be dropped and the chip
-stays held with nobody told. The first lock after a reset still starts at
-XON, so bootstrap is as before.
+After a relock the far end sends its state again for our first
+start-of-packet while it is at XOFF, and that takes under two packet times,
+so at most two packets start before the state arrives. A chip whose only
+upstream line dropped for a moment fails over onto the same port and sends
+its flush marker and its FAILOVER report at once. With the parent's data
+FIFO at 7 the marker takes the last slot and the report is dropped, so the
+controller clears hold on such a marker alone. Holding the transmitter at
+XOFF after a relock until the far end's state arrives would avoid the drop,
+but costs a pause of up to 128 characters after every relock, such as after
+every soft link reset of the far end, and we did not take it.
 
 Configuration
 -------------

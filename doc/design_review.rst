@@ -395,9 +395,8 @@ the covering test does not exist yet, and the README lists it.
        move it, so the child stayed on the dead line for good.
      - high
      - The far-end state is XON in the cycle after the receiver loses lock or
-       enters a soft link reset. After a relock it is XOFF until the first
-       XON, XOFF or good field group, because the far end may have filled up
-       meanwhile (row 38). Commands that then reach a full command
+       enters a soft link reset, and XON until the first XON, XOFF or good
+       field group after a relock (row 38). Commands that then reach a full command
        queue are dropped and counted in ``FIFO_OVERFLOW``, and the controller
        sends the releasing write again when it gets no reply (interface
        specification, Router, One-way link cut).
@@ -416,8 +415,10 @@ the covering test does not exist yet, and the README lists it.
        took the last slot and the report was dropped, so the controller saw
        a marker without a report and never cleared hold.
      - high
-     - After a relock the far-end state is XOFF until the first XON, XOFF or
-       good field group, at most 128 characters. The first lock after a
-       reset still starts at XON.
-     - ``link_lock`` and ``link_reset`` (the line monitor follows the relock
-       rule), ``tile_failover``.
+     - A flush marker whose old and new ports are the same clears hold by
+       itself (interface specification, Router, Failover). Holding the
+       transmitter at XOFF after a relock was tried and dropped, because it
+       pauses every port for up to 128 characters after a soft link reset of
+       the far end.
+     - Not yet. No tile test fails a chip over onto its only port with the
+       parent's FIFO at 7.

@@ -407,17 +407,11 @@ A XON or XOFF character, or the flow-control bit of a field group whose CRC
 is good, sets the far-end state used by the transmitter from the cycle after
 it is decoded. The far-end state is XON after reset and in every cycle after
 a cycle in which the receiver is not locked, so it returns to XON in the
-cycle after the receiver loses lock or enters a soft link reset. A line that
-has lost lock can no longer refresh the state, and an XOFF kept from before
-would stop the transmitter for good, for example toward a child whose line
-to us has been cut (see `One-way link cut`_).
-
-When the receiver locks again after losing lock, the far end may have filled
-its queues meanwhile, so the state is XOFF from the cycle in which the
-receiver is locked until the cycle after the first XON, XOFF or good field
-group, which then sets it. That takes at most 128 characters, the refresh
-interval. The first lock after a chip reset or a soft link reset starts at
-XON.
+cycle after the receiver loses lock or enters a soft link reset, and stays
+XON until the first XON, XOFF or good field group after the receiver locks
+again. A line that has lost lock can no longer refresh the state, and an
+XOFF kept from before would stop the transmitter for good, for example
+toward a child whose line to us has been cut (see `One-way link cut`_).
 
 **Round-trip budget.** Let the far end start packet *p* (the one that makes
 our occupancy 6) at its commit edge *c*. Our receiver decodes its
@@ -437,9 +431,13 @@ slot 7. Slot 8 remains free, so the FIFO never overflows.
 **Refresh budget.** On a saturated upstream link the flow-control refresh
 adds one character per 128, 0.78% of the characters.
 
-**Cost of the return to XON.** While our receiver is not locked, our
-transmitter starts packets without knowing whether the far end has room.
-Each port sends few packets in this state:
+**Cost of the return to XON.** While our receiver is not locked, and after
+it locks again until the far end's state reaches us, our transmitter starts
+packets without knowing whether the far end has room. After a relock that is
+at most two packets that start after it, besides one that may already be on
+the line, because the far end sends its state again for our first
+start-of-packet while it is at XOFF, and the round trip above is under two
+packet times. While the receiver is not locked, each port sends few packets:
 
 * on the upstream port, only the flush marker of a failover (see
   `Failover`_);
@@ -1294,7 +1292,13 @@ report on that same port. It also sends a flush marker as its last packet on the
 where the transmitter still works. The flush marker and the FAILOVER report take different paths and can
 arrive in either order. The controller clears hold once it has seen both,
 or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
-this port as zero. The second way is safe because a start-of-packet on the
+this port as zero. A marker whose old and new ports are the same clears hold
+by itself, because the chip came back on its only line and the marker
+follows every earlier packet there. Its report can be lost: the chip takes
+the parent's XON state from before the loss of lock until the parent's next
+flow-control state, so with the parent's data FIFO at 7 the marker takes the
+last slot and the report is dropped and counted in the parent's
+``FIFO_OVERFLOW``. The second way is safe because a start-of-packet on the
 old line is decoded within 65 cycles of its commit, while the report needs at
 least 360 cycles for its first hop. The marker starts only at the far end's
 XON, like any other packet. After a failover by loss of lock the

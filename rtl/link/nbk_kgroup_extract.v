@@ -54,8 +54,6 @@ module nbk_kgroup_extract (
   reg [7:0] kg_drift_reg;
   reg field_error_reg;
   reg far_xoff_reg;
-  reg far_unknown_reg;
-  reg lock_seen_reg;
   reg pass_valid_reg;
   reg pass_k_reg;
   reg [7:0] pass_data_reg;
@@ -176,24 +174,6 @@ module nbk_kgroup_extract (
     end
   end
 
-  // Far-end state after a relock
-  // The far end may have filled up while the line was down, so after a
-  // relock we hold packets until its first flow-control state arrives. The
-  // first lock after a reset starts at XON as before.
-  always @(posedge clk) begin
-    if (rst) begin
-      far_unknown_reg <= 1'b0;
-      lock_seen_reg   <= 1'b0;
-    end else begin
-      lock_seen_reg <= lock_seen_reg || locked;
-      if (!locked) begin
-        far_unknown_reg <= lock_seen_reg;
-      end else if (take && (field_good || (free_char && (is_xon || is_xoff)))) begin
-        far_unknown_reg <= 1'b0;
-      end
-    end
-  end
-
   // Characters for the deframer
   always @(posedge clk) begin
     if (rst) begin
@@ -218,7 +198,7 @@ module nbk_kgroup_extract (
   assign m_kg_arrival      = kg_arrival_reg;
   assign m_kg_drift        = kg_drift_reg;
   assign field_error_event = field_error_reg;
-  assign far_xoff          = far_xoff_reg || (locked && far_unknown_reg);
+  assign far_xoff          = far_xoff_reg;
   assign m_char_valid      = pass_valid_reg;
   assign m_char_k          = pass_k_reg;
   assign m_char_data       = pass_data_reg;
