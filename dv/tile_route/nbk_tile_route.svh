@@ -965,10 +965,11 @@ task automatic test_failover();
   // Phase 1: the downward line dies in mid-traffic and nothing is lost. A
   // burst on the subtree just before the cut keeps its old line busy and
   // leaves packets waiting for the new one. The chip's own transmitter still
-  // works, but it keeps the parent's flow state from before the cut. At XON
-  // the flush marker is its last packet on north. At XOFF, which the burst
-  // can leave on a larger tile, the marker never starts and is dropped at the
-  // release, so we clear hold after the parent's FIFO_LEVEL reads zero.
+  // works, and it keeps the parent's flow state from before the cut until it
+  // loses lock, when the state returns to XON. At XON the flush marker is its
+  // last packet on north. At XOFF, which the burst can leave on a larger
+  // tile, nothing starts on north until the loss of lock, and then only the
+  // marker, which takes a slot above the parent's XOFF level.
   model.start_window();
   sync_tile();
   first = now_edge() + 200;
@@ -986,13 +987,9 @@ task automatic test_failover();
                   cut));
   if (parent_flow == 1) $display("failover: the chip keeps the parent's XON from the cut at %0d", cut);
   else $display("failover: the chip keeps the parent's XOFF from the cut at %0d", cut);
-  markers_expected = (parent_flow == 1) ? 1 : 0;
-  if (parent_flow == 1) begin
-    wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
-    check(flushed, "failover: no flush marker (old north, new west) from the chip");
-  end else begin
-    wait_fifo_empty(old_parent, old_port, 20000, "failover");
-  end
+  markers_expected = 1;
+  wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
+  check(flushed, "failover: no flush marker (old north, new west) from the chip");
   failover_release(c, NBK_PORT_WEST, old_parent, old_port, "failover");
   wait_cycles(12000);
   drain(10000);
@@ -1000,17 +997,16 @@ task automatic test_failover();
   check(markers.size() == markers_expected,
         $sformatf("failover: %0d flush markers, expected %0d", markers.size(), markers_expected));
 
-  // North line after the cut: the marker last at XON, nothing at XOFF
+  // North line after the cut: the marker last at XON, the marker alone at XOFF
   north_packets_since(cut, after_cut);
-  if (parent_flow == 1)
-    check(after_cut.size() > 0 && after_cut[$].kind == NBK_KIND_CTRL &&
-          after_cut[$].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
-          int'(after_cut[$].bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == NBK_PORT_NORTH &&
-          int'(after_cut[$].bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == NBK_PORT_WEST,
-          $sformatf("failover: the last packet on north after the cut is not the flush marker: %s",
-                    after_cut.size() > 0 ? packet_str(after_cut[$].kind, after_cut[$].bits) : "none"));
-  else
-    check(after_cut.size() == 0,
+  check(after_cut.size() > 0 && after_cut[$].kind == NBK_KIND_CTRL &&
+        after_cut[$].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
+        int'(after_cut[$].bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == NBK_PORT_NORTH &&
+        int'(after_cut[$].bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == NBK_PORT_WEST,
+        $sformatf("failover: the last packet on north after the cut is not the flush marker: %s",
+                  after_cut.size() > 0 ? packet_str(after_cut[$].kind, after_cut[$].bits) : "none"));
+  if (parent_flow == 0)
+    check(after_cut.size() == 1,
           $sformatf("failover: the chip started %0d packets on north at XOFF after the cut, first %s",
                     after_cut.size(), after_cut.size() > 0 ?
                     packet_str(after_cut[0].kind, after_cut[0].bits) : "none"));
