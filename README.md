@@ -270,13 +270,31 @@ test or a weakness, with its reason.
   checks this for cuts of the child-to-parent line only, on one seed and for
   a leaf chip, whose lost packets all have one source. After a failover with
   both lines cut the rule is stated but not tested.
-- The recovery from a one-way cut needs the old parent to send the child two
-  commands, but the parent keeps the last flow-control state it took from
-  the child. If that state was XOFF at the cut (two or more commands in the
-  child's command queue), the parent never sends the child a packet again
-  and the child stays on the dead line. The specification asks the
-  controller to send the commands for the chips below the child one at a
-  time, which keeps that queue short. No test makes this case happen.
+- The far-end flow-control state returns to XON when a receiver loses lock,
+  so a parent keeps sending commands to a child whose line to it has been
+  cut (interface specification, Flow control and One-way link cut). The
+  child's command queue is then not protected by flow control, and a command
+  that finds it full is dropped and counted in `FIFO_OVERFLOW`.
+  `tile_cut_queue` covers one case: two commands waiting behind a port in
+  PRBS mode at the cut, the third command and the hold write filling the
+  queue, the first releasing write dropped and sent again. A dropped hold
+  write and more than one dropped command are not tested. The test orders
+  queue events by taking each start-of-packet as decoded 52 cycles after its
+  arrival, the upper bound, and fails rather than guess when two events
+  come within 100 cycles.
+- After a relock the far-end state stays XON until the far end's next
+  flow-control state, so a chip can start up to two packets into a far end
+  whose queue filled while the line was down, where they are dropped and
+  counted. A chip that fails over onto its only upstream port after a
+  relock can lose its FAILOVER report this way, and the controller then
+  clears hold on the flush marker alone (interface specification,
+  Failover). No test fails a chip over onto its only port with the parent's
+  FIFO at 7 (design review row 38). Holding the transmitter at XOFF after a
+  relock until the far end's state arrives was built and dropped, because
+  it paused a port for up to 128 characters after every soft link reset of
+  the far end and broke the link reset tests' delivery bounds.
+- `link_unlock_xon` resets receiver B alone, while a soft link reset of a
+  chip resets both its transmitter and its receiver.
 - In `tile_cut_one_way` the old parent's `FIFO_LEVEL` reads 0 at the first
   read of the recovery in both cuts, because the `LOCK_LOST` report reaches
   the controller behind the child's packets, so the ordering reason for that
@@ -431,14 +449,12 @@ test or a weakness, with its reason.
   test has produced this case. `tile_cut_one_way` counts a packet as in
   progress when its first bit arrived before the cut, so a packet that
   arrives whole despite the cut would fail there. This has not been seen.
-- A flush marker waits for the old parent's XON like any packet. When the
-  line from the old parent has died while the chip held its XOFF, the marker
-  never starts and the controller clears hold by the old parent's
-  `FIFO_LEVEL` (interface specification, Failover). `tile_failover_4x4`
-  (seed 37) now takes that branch, so the arrival of a flush marker after a
-  cut is shown only by `tile_failover` on the 2 x 2 tile. The monitor that
-  works out which state the chip kept fails the test when the state changed
-  within two characters of the cut instead of guessing.
+- At a failover by loss of lock the flush marker starts as soon as the old
+  line is free, because the far-end state is XON without lock.
+  `tile_failover` and `tile_failover_4x4` work out which flow state the chip
+  held at the cut and, when it was XOFF, require the marker to be the only
+  packet on the old line after the cut. The monitor fails the test when the
+  state changed within two characters of the cut instead of guessing.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
   one port to be forwarded on, which is all the 2 x 2 loop has. The
   specification does not say how a command over the hop limit with no port
@@ -458,9 +474,18 @@ test or a weakness, with its reason.
   in the two runs with the old order only the releasing write ran twice,
   because the held write's copy through the new parent arrived before
   `CMD_ENABLE` moved and was dropped.
-- Outside the route changes, the tile bench's `run_commands` matches a
-  reply by chip and address and drops replies left from an earlier batch, so
-  a second execution there goes unseen.
+- Every command task of the tile bench accounts for every reply: a reply
+  that matches no open command fails, a missing one fails at the task's
+  bound, and one that arrives after its batch fails at the next batch or at
+  the end of the test (test plan, Replies at the controller). Replies are
+  matched by chip and register address, so a stray reply that arrives while
+  a command for the same chip and register is open is taken as its reply and
+  the failure names the other one. A reply that arrives after the end of
+  the test's final wait (3,000 cycles plus 600 a hop) is not seen. A reply
+  that reaches a parent port still in PRBS mode is lost, as the
+  specification states (Port modes), so `tile_modes_port_test` and
+  `tile_ports_loopback` send those writes as unanswered and check on the
+  line that the reply left the chip.
 - `tile_queue_overflow` checks the dropping rule only while the upstream
   path is held, where the drops form one run, and only with the chip's own
   hits out of the way before the block. No tile test stores a packet that
