@@ -575,25 +575,30 @@ slot 7. Slot 8 remains free, so the FIFO never overflows.
 **Refresh budget.** On a saturated upstream link the flow-control refresh
 adds one character per 128, 0.78% of the characters.
 
-**Cost of the return to XON.** While our receiver is not locked, and after it
-locks again until the far end's state reaches us, our transmitter starts
+**Cost of the return to XON.** While our receiver is not locked, and after
+it locks again until the far end's state reaches us, our transmitter starts
 packets without knowing whether the far end has room. After a relock that is
-at most two packets, because the far end sends its state again for our first
+at most two packets that start after it, besides one that may already be on
+the line, because the far end sends its state again for our first
 start-of-packet while it is at XOFF, and the round trip above is under two
-packet times. Each port sends few packets in this state:
+packet times. While the receiver is not locked, each port sends few packets:
 
 * on the upstream port, only the flush marker of a failover (see
-  `Failover`_), which finds the eighth slot of the parent's data FIFO free,
-  because the chip starts no other packet there after the parent's XOFF;
+  `Failover`_);
 * on a downstream port, the commands that the chip forwards to the child.
 
 A packet that finds the far end's queue full is dropped there and counted in
 the far end's ``FIFO_OVERFLOW`` of that port, which also raises class
-``FIFO_OVERFLOW`` (see `Queues`_). Only a command queue can overflow this
-way in practice. Its four slots hold two commands above the XOFF level, and
-it fills only while its head waits for a downstream transmitter of the
-child, that is for a port in a test mode or at the far end's XOFF. A
-command lost this way gets no reply. What the controller does about it after
+``FIFO_OVERFLOW`` (see `Queues`_). The flush marker finds a free slot in the
+parent's data FIFO when the chip loses lock within about one packet time of
+the line's death, because the chip starts no packet there after the
+parent's XOFF but the marker. A receiver that counts errors for longer (a
+large ``LOCK_CFG.errors``) can let packets started on the last XON, and then
+the marker, find the FIFO full. The controller then clears hold on
+``FIFO_LEVEL``. A command queue has four slots, two above the XOFF level,
+and fills only while its head waits for a downstream transmitter of the
+child, that is for a port in a test mode or at the far end's XOFF. A command
+lost at a full queue gets no reply. What the controller does about it after
 a cut is given in `One-way link cut`_.
 
 Lock
@@ -670,7 +675,11 @@ data character with 4 or more wrong bits counts all its wrong bits and then
 seeds the checker again from itself. A character with a code error advances
 the sequence and counts no PRBS error. The checker runs only while the
 receiver is locked and takes its first data character after lock as a new
-seed.
+seed. In PRBS mode, as in loopback, the receiver's packet and K-group
+paths are idle, so a packet or K-group that arrives then is lost and counted
+nowhere. For example, when the controller sets a chip's upstream port and
+then the parent's port toward it to PRBS, the chip's mode ends first, and the
+reply it then sends reaches a parent port that is still in PRBS and is lost.
 In loopback, characters with a code error are not sent back, and the
 transmitter sends IDLE when it has nothing to return. A mode change takes
 effect at the first character boundary outside a packet or group. In a test
@@ -1520,14 +1529,21 @@ report on that same port. It also sends a flush marker as its last packet on the
 where the transmitter still works. The flush marker and the FAILOVER report take different paths and can
 arrive in either order. The controller clears hold once it has seen both,
 or once it has the report and has read the old parent's ``FIFO_LEVEL`` for
-this port as zero. The second way is safe because a start-of-packet on the
+this port as zero. A marker whose old and new ports are the same clears hold
+by itself, because the chip came back on its only line and the marker
+follows every earlier packet there. Its report can be lost: the chip takes
+the parent's XON state from before the loss of lock until the parent's next
+flow-control state, so with the parent's data FIFO at 7 the marker takes the
+last slot and the report is dropped and counted in the parent's
+``FIFO_OVERFLOW``. The second way is safe because a start-of-packet on the
 old line is decoded within 65 cycles of its commit, while the report needs at
 least 360 cycles for its first hop. The marker starts only at the far end's
 XON, like any other packet. After a failover by loss of lock the
 far-end state of the old port is XON (see `Flow control`_), so the marker
 starts as soon as the old line is free, whatever state the parent sent last.
 If the parent's data FIFO for this port was at its XOFF level, the marker
-takes its eighth slot. A flush marker
+normally takes a slot above it (see `Flow control`_ for when it finds
+none). A flush marker
 that has not started when a ``ROUTE`` write clears hold is dropped, and the
 controller discards a late flush marker of a failover whose hold it has
 already cleared (its port fields identify it).
@@ -1621,8 +1637,8 @@ The recovery needs *P* to send *C* the two writes. *P*'s far-end state
 toward *C* returns to XON when *P*'s receiver loses lock (see `Flow
 control`_), so *P* keeps forwarding commands to *C*, even if *C* had sent
 XOFF because commands had piled up in its command queue. From the cut until
-*P* loses lock, *P* keeps the state it had and can hold commands back, for
-at most the lock window.
+*P* loses lock, *P* keeps the state it had and can hold commands back.
+On a dead line that takes ``LOCK_CFG.errors`` characters.
 
 The cost is that *C*'s command queue of its old upstream port is no longer
 protected by flow control. Commands pile up there only while its head waits
@@ -1638,16 +1654,24 @@ So if the releasing write of step 3 gets no reply while no ``FAILOVER``
 report of *C* arrives, the controller sends it again once it has waited
 longer than any command can wait in *C*'s queue (for a downstream port in a
 test mode, ``PORT_TEST_TIME`` plus one command time per command ahead of it).
-A second releasing write does no harm. If the first one was executed, the
-second finds ``CMD_ENABLE`` moved to the new port and is dropped, or, if it
-was already in the queue, it writes the same mask again and replies on the
-new port. A lost hold write costs only the packets *C* sends into the dead
-line until the releasing write, and they are counted as below.
+If the first one was executed, the second finds ``CMD_ENABLE`` moved to the
+new port and is dropped, or, if it was already in the queue, it writes the
+same mask again and replies on the new port. The one exception is a
+failover of *C* between the two executions, whose hold the second write
+then releases early. A lost hold write costs only the packets *C* sends into
+the dead line until the releasing write, and they are counted as below.
+
+The hold write is never sent again. Its reply is lost on the dead line in
+any case, and a second one would hold *C* again with the old mask and could
+move it back onto the dead port, whose receiver is still locked.
 
 After step 4 the controller reads *C*'s ``FIFO_OVERFLOW`` of the old
-upstream port. The rise since the cut is the number of commands lost at the
-full queue, and the controller sends again every command of the recovery
-period that has no reply. For example, with three commands for the chips
+upstream port. The rise since the cut is the number of commands dropped at
+the full queue, but not which ones. Every command that *P* forwarded to *C*
+after the cut lost its reply, whether it was executed or dropped, and so did
+the replies of the chips below *C*. The controller sends again only those
+commands that may be executed twice (reads and register writes), never an
+``ACTION`` write. For example, with three commands for the chips
 below *C* waiting in the queue behind a port in PRBS mode at the cut, the
 hold write takes the fourth slot, the releasing write is dropped and
 ``FIFO_OVERFLOW`` rises by 1. When the test mode has ended and the queue has

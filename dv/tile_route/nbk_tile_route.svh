@@ -227,10 +227,10 @@ endfunction
 
 // The ledger: commands in sending order, the replies they owe in the order
 // each chip sends them, and every reply that came back. The bench's command
-// tasks match a reply by chip and address only and drop late replies at the
-// next batch, so a second execution of a ROUTE write would pass there as the
-// reply of the ROUTE read that follows it. Here every reply is kept and
-// counted.
+// tasks match a reply by chip and address only. A second execution of a
+// ROUTE write that arrives while the ROUTE read after it waits is taken as
+// the read's reply, and only the read's own reply then fails, as an extra.
+// Here every reply is kept and checked in order, with its value and hop count.
 held_command_t route_sent [$];
 held_command_t route_owed [$];
 rx_packet_t route_got [$];
@@ -248,10 +248,12 @@ function automatic void ledger_start();
   while (replies.size() > 0) route_got.push_back(replies.pop_front());
 endfunction
 
+// A held command that the chip refuses gets no reply (Hold and ordered route change)
 task automatic ledger_send(held_command_t c);
   /*verilator no_inline_task*/
   route_sent.push_back(c);
-  commands_sent++;
+  if (c.executed) commands_sent++;
+  else expect_no_reply(make_cmd(c.k, c.write, c.addr, c.data));
   u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c.k], c.write, c.addr, c.data));
 endtask
 
@@ -963,10 +965,11 @@ task automatic test_failover();
   // Phase 1: the downward line dies in mid-traffic and nothing is lost. A
   // burst on the subtree just before the cut keeps its old line busy and
   // leaves packets waiting for the new one. The chip's own transmitter still
-  // works, but it keeps the parent's flow state from before the cut. At XON
-  // the flush marker is its last packet on north. At XOFF, which the burst
-  // can leave on a larger tile, the marker never starts and is dropped at the
-  // release, so we clear hold after the parent's FIFO_LEVEL reads zero.
+  // works, and it keeps the parent's flow state from before the cut until it
+  // loses lock, when the state returns to XON. At XON the flush marker is its
+  // last packet on north. At XOFF, which the burst can leave on a larger
+  // tile, nothing starts on north until the loss of lock, and then only the
+  // marker, which takes a slot above the parent's XOFF level.
   model.start_window();
   sync_tile();
   first = now_edge() + 200;
@@ -984,13 +987,9 @@ task automatic test_failover();
                   cut));
   if (parent_flow == 1) $display("failover: the chip keeps the parent's XON from the cut at %0d", cut);
   else $display("failover: the chip keeps the parent's XOFF from the cut at %0d", cut);
-  markers_expected = (parent_flow == 1) ? 1 : 0;
-  if (parent_flow == 1) begin
-    wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
-    check(flushed, "failover: no flush marker (old north, new west) from the chip");
-  end else begin
-    wait_fifo_empty(old_parent, old_port, 20000, "failover");
-  end
+  markers_expected = 1;
+  wait_flush_marker(c, NBK_PORT_NORTH, NBK_PORT_WEST, 20000, "failover", flushed);
+  check(flushed, "failover: no flush marker (old north, new west) from the chip");
   failover_release(c, NBK_PORT_WEST, old_parent, old_port, "failover");
   wait_cycles(12000);
   drain(10000);
@@ -998,17 +997,16 @@ task automatic test_failover();
   check(markers.size() == markers_expected,
         $sformatf("failover: %0d flush markers, expected %0d", markers.size(), markers_expected));
 
-  // North line after the cut: the marker last at XON, nothing at XOFF
+  // North line after the cut: the marker last at XON, the marker alone at XOFF
   north_packets_since(cut, after_cut);
-  if (parent_flow == 1)
-    check(after_cut.size() > 0 && after_cut[$].kind == NBK_KIND_CTRL &&
-          after_cut[$].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
-          int'(after_cut[$].bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == NBK_PORT_NORTH &&
-          int'(after_cut[$].bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == NBK_PORT_WEST,
-          $sformatf("failover: the last packet on north after the cut is not the flush marker: %s",
-                    after_cut.size() > 0 ? packet_str(after_cut[$].kind, after_cut[$].bits) : "none"));
-  else
-    check(after_cut.size() == 0,
+  check(after_cut.size() > 0 && after_cut[$].kind == NBK_KIND_CTRL &&
+        after_cut[$].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH &&
+        int'(after_cut[$].bits[NBK_FLUSH_OLD_HI:NBK_FLUSH_OLD_LO]) == NBK_PORT_NORTH &&
+        int'(after_cut[$].bits[NBK_FLUSH_NEW_HI:NBK_FLUSH_NEW_LO]) == NBK_PORT_WEST,
+        $sformatf("failover: the last packet on north after the cut is not the flush marker: %s",
+                  after_cut.size() > 0 ? packet_str(after_cut[$].kind, after_cut[$].bits) : "none"));
+  if (parent_flow == 0)
+    check(after_cut.size() == 1,
           $sformatf("failover: the chip started %0d packets on north at XOFF after the cut, first %s",
                     after_cut.size(), after_cut.size() > 0 ?
                     packet_str(after_cut[0].kind, after_cut[0].bits) : "none"));
@@ -1636,9 +1634,14 @@ task automatic run_loop(string what);
   foreach (kills[k, p]) expected_total += kills[k][p];
   check(expected_total > 0, $sformatf("%s: bench loop predicts no hop kill", what));
 
-  // A write for an ID no chip has goes round until the hop limit drops it
+  // A write for an ID no chip has goes round until the hop limit drops it,
+  // and nothing answers it
   model.start_window();
-  u_ctl.send_packet(NBK_KIND_CTRL, make_command(7'd120, 1, NBK_REG_SCRATCH, 32'h1234_5678));
+  begin
+    automatic command_t nobody = make_cmd(ROOT, 1, NBK_REG_SCRATCH, 32'h1234_5678, 7'd120);
+    nobody.k = -1;
+    send_unanswered(nobody);
+  end
   wait_cycles(32 * 900);
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
 
