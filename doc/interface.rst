@@ -314,7 +314,12 @@ same cycle are taken in the order cross, self, periodic.
   running, because a cross trigger with the injection's own stamp can still
   start a sequence in the third. A hold-off does not count as a running
   sequence here, so an injection that finds its channel idle or in hold-off
-  in that cycle is written in the third cycle at the earliest. A
+  in that cycle is written in the third cycle at the earliest. A sequence
+  that starts in the second cycle counts as running there only when its
+  stamp is newer than the injection's, as a periodic firing's is. One started
+  by an edge or a cross trigger then has the injection's own stamp, so the
+  entry waits for it or, with fine time, goes ahead of it in the third cycle
+  (see below). A
   full FIFO or an open run treats it like any other hit (it joins the run).
 
 With fine time, the injection's wait compares the stamp and then the fine
