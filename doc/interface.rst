@@ -318,8 +318,8 @@ same cycle are taken in the order cross, self, periodic.
   that starts in the second cycle counts as running there only when its
   stamp is newer than the injection's, as a periodic firing's is. One started
   by an edge or a cross trigger then has the injection's own stamp, so the
-  entry waits for it or, with fine time, goes ahead of it in the third cycle
-  (see below). A
+  entry waits for it, unless fine time places that sequence after the
+  injection, when the entry is written in the third cycle (see below). A
   full FIFO or an open run treats it like any other hit (it joins the run).
 
 With fine time, the injection's wait compares the stamp and then the fine
