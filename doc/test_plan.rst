@@ -622,3 +622,89 @@ and how often it missed it, and the cycles in which q differs from what
 ideal phases would give. A mismatch is reported with the cycle, the phase
 instants and the ``disc`` changes of the window, the samples, the expected
 pairs and the pair seen.
+
+Fine-time tile tests
+--------------------
+
+The fine-time tile tests run on the 2 x 2 tile with 8 channels a chip
+(``tile_2x2_8``). Every chip's ``clk_phase`` comes from its own DLL model,
+whose phases are ideal unless a test moves, stops or never starts them. With
+fine time off the chips do not use the phases, so every other tile test runs
+with ideal phases unchanged.
+
+The reference model takes each discriminator edge at its time in
+picoseconds after its clock edge and compares it with the phase edges that
+the chip's DLL model makes. A sample is high when the edge comes before its
+instant. An edge in the same time step as a phase edge races the sampling
+flop, so the model accepts either value of that sample, and the hit may then
+carry either of two adjacent fine times. The window is 0 ps: an edge one
+picosecond away from an instant has one correct fine time. The bench never
+places an edge on a ``clk`` edge, so the coarse stamp is always exact. A
+phase that is stopped or never started holds a sample that the model does
+not know, so it accepts every fine time that some value of that sample
+gives, while stamps, channels, codes and the number of hits are checked
+exactly.
+
+The model keeps ``MODE.fine`` as written and puts it into force at each
+sync load, from the value held three cycles before the earliest load edge.
+A write whose reply could come after that cycle makes the format of the
+new epoch unknown, and the test fails. A hit takes the format in force in
+the cycle its stamp comes from, a cross-triggered hit the smallest fine time
+of the enabled channels' edges in the window of the edge that fanned out, a
+forced hit 0 and an injected hit ``INJ_CODE.fine``. The controller side of
+the model reads each hit packet in the format of its epoch, switching at
+each sync marker. It checks that the stamps, then the fine times, then the
+channels of a merge group never go back, that a continuation sample follows
+its hit with the same channel, stamp and fine time, and that a trigger
+summary counts hits. The write reply and every read of ``MODE`` must show
+``fine_active`` as the model has it in force.
+
+The model counts a hit for ``FINE_COUNT``\ *q* when its channel takes its
+own edge through the self source with fine time in force and the channel is
+selected by ``FINE_SELECT``. Where the fine time may go either way, the count
+has a lower and an upper bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - stimulus and what it checks
+   * - ``tile_fine_stream``
+     - Streaming readout with fine time on, single-sample hits on chips 0
+       and 2 and four-sample hits on chips 1 and 3. Random hits, then equal
+       stamps on every channel with the bins taken in turn, then equal
+       stamps with three channels sharing each bin. Every chip must send
+       hits of all four fine times.
+   * - ``tile_fine_mode_switch``
+     - ``MODE.fine`` set and cleared in streaming readout, set and cleared
+       in triggered readout and set in combined readout, with one to four
+       samples by chip. ``HORIZON`` is 2000 and ``LATENCY`` 2048, so the
+       last hits before each write are still in the merge or the hit buffer
+       when it is executed and when the sync loads. In triggered and
+       combined readout ``MODE`` is read between the write and the sync.
+   * - ``tile_fine_stopped_phase``
+     - Fine time on with chip 1's phase 2 never started, chip 2's phase 1
+       stopped high and chip 3's phase 3 stopped low, self and cross
+       sources on.
+   * - ``tile_fine_inject_order``
+     - Chip *k* injects fine time *k* on channels 0 to 3 in a cycle in which
+       channel 0 has its own edge in a later bin, channel 1 in an earlier
+       one (the next round shifts both) and channel 3 in the same bin.
+       Channel 2 takes the fan-out. The stream must stay in order of stamp,
+       fine time and channel.
+   * - ``tile_fine_code_density``
+     - Self, cross, periodic forced (``PERIOD`` 8192) and injected hits
+       together, chips 0 and 2 counting every channel and chips 1 and 3
+       one channel. The counters are read, cleared, read as 0, and counted
+       again with the selections swapped.
+   * - ``tile_fine_triggered``
+     - Triggered and combined readout with four-sample hits and fine time
+       put into force by a sync, the readout phases of ``tile_triggered``.
+       Their ``MODE`` writes clear ``MODE.fine``, which changes nothing
+       without a sync, and the last read must show the written 0 with
+       ``fine_active`` at 1.
+   * - ``tile_fine_sync_2x2``
+     - After the sync, eight edges, each at one instant on every chip,
+       one bin after another. Every chip must send the same eight stamps
+       and fine times.

@@ -6,6 +6,7 @@ bit line_cut [MAX_LINES];
 typedef struct {
   int channel;
   longint when;
+  int offset_ps;     // after rising edge `when`, -1 when not known
 } disc_edge_t;
 
 typedef struct {
@@ -187,6 +188,11 @@ class nbk_tile_model;
   int ch_drops [MAX_CHIPS][NBK_NUM_CHANNELS];
   int ch_timeouts [MAX_CHIPS][NBK_NUM_CHANNELS];
   int ch_late_done [MAX_CHIPS][NBK_NUM_CHANNELS];
+  // Code-density counters, lowest and highest count where a hit's fine time may go either way
+  int fine_counts [MAX_CHIPS][4];
+  int fine_counts_max [MAX_CHIPS][4];
+  // Alternative packet of a hit whose edge coincided with a sampling instant
+  logic [65:0] alternate_of [logic [65:0]];
   int error_events [MAX_CHIPS][NBK_NUM_ERR_CLASSES];
   bit error_sources [MAX_CHIPS][NBK_NUM_ERR_CLASSES][64];
 
@@ -239,6 +245,10 @@ class nbk_tile_model;
       ch_drops[k][c] = 0;
       ch_timeouts[k][c] = 0;
       ch_late_done[k][c] = 0;
+    end
+    for (int q = 0; q < 4; q++) begin
+      fine_counts[k][q] = 0;
+      fine_counts_max[k][q] = 0;
     end
     buf_drops[k] = 0;
     stale_records[k] = 0;
@@ -301,8 +311,104 @@ class nbk_tile_model;
     return anchor + longint'($signed(t - base));
   endfunction
 
-  function void note_disc(int k, int channel, longint when);
-    discs[k].push_back('{channel: channel, when: when});
+  function void note_disc(int k, int channel, longint when, int offset_ps = -1);
+    discs[k].push_back('{channel: channel, when: when, offset_ps: offset_ps});
+  endfunction
+
+  // -------------------------------------------------------------------
+  // Fine time
+  // -------------------------------------------------------------------
+
+  // Rising edge of phase p of chip k after clock edge n, in ps, as the DLL model places it
+  function longint phase_delay(int k, int p);
+    longint delay = (longint'(p) * CLK_PERIOD_PS + 2) / 4 + longint'(phase_offset_ps[k][p-1]);
+    delay = delay % CLK_PERIOD_PS;
+    return (delay < 0) ? delay + CLK_PERIOD_PS : delay;
+  endfunction
+
+  // Fine times an edge `offset_ps` after its clock edge may decode to, one bit
+  // each. A sample is high when the edge comes before its instant and may go
+  // either way when both fall in the same time step. A phase that is not
+  // running holds a sample we do not know.
+  function logic [3:0] fine_choices(int k, int offset_ps);
+    int level [4];
+    int open [$];
+    logic [3:0] choices = '0;
+    if (offset_ps < 0) return 4'hF;
+    for (int p = 1; p <= 3; p++) begin
+      automatic longint delay = phase_delay(k, p);
+      if (phase_mode[k][p-1] != PHASE_RUNNING) level[p-1] = 2;
+      else if (longint'(offset_ps) < delay) level[p-1] = 1;
+      else if (longint'(offset_ps) == delay) level[p-1] = 2;
+      else level[p-1] = 0;
+      if (level[p-1] == 2) open.push_back(p - 1);
+    end
+    level[3] = 1;
+    for (int pick = 0; pick < (1 << open.size()); pick++) begin
+      automatic int sample [4] = level;
+      foreach (open[i]) sample[open[i]] = (pick >> i) & 1;
+      for (int i = 0; i < 4; i++)
+        if (sample[i] == 1) begin
+          choices[i] = 1'b1;
+          break;
+        end
+    end
+    return choices;
+  endfunction
+
+  // Fine times the smallest of several edges' fine times may take
+  function logic [3:0] smallest_choices(logic [3:0] each [$]);
+    logic [3:0] choices = '0;
+    for (int v = 0; v < 4; v++) begin
+      automatic bit reached = 0;
+      automatic bit floor_ok = 1;
+      foreach (each[i]) begin
+        if (each[i][v]) reached = 1;
+        if ((each[i] >> v) == 0) floor_ok = 0;
+      end
+      choices[v] = reached && floor_ok;
+    end
+    return choices;
+  endfunction
+
+  function int lowest_choice(logic [3:0] choices);
+    for (int v = 0; v < 4; v++) if (choices[v]) return v;
+    return 0;
+  endfunction
+
+  // MODE.fine put into force by the load of sync s on chip k: the value the
+  // register held three cycles before the load edge
+  function bit fine_of_sync(int k, int s, output bit known);
+    longint lo;
+    longint hi;
+    bit value = 0;
+    known = 1;
+    if (s < 0 || (first_sync[k] >= 0 && s < first_sync[k])) return 0;
+    if (s >= syncs.size()) begin
+      known = 0;
+      return 0;
+    end
+    load_range(k, s, lo, hi);
+    foreach (mode_changes[k][i]) begin
+      if (mode_changes[k][i].to < lo - 3) value = mode_changes[k][i].value[NBK_MODE_FINE];
+      else if (mode_changes[k][i].from <= hi - 3 &&
+               mode_changes[k][i].value[NBK_MODE_FINE] != value)
+        known = 0;
+    end
+    return value;
+  endfunction
+
+  // MODE.fine_active in cycle `when`
+  function bit fine_at(int k, longint when, output bit known);
+    bit known_sync;
+    int s;
+    bit value;
+    known = 1;
+    if (first_sync[k] < 0 || when < syncs[first_sync[k]].commit) return 0;
+    s = sync_at(k, when, known_sync);
+    value = fine_of_sync(k, s, known);
+    known = known && known_sync;
+    return value;
   endfunction
 
   function void note_sync(longint commit, logic [15:0] correction, logic [6:0] seq);
@@ -525,6 +631,8 @@ class nbk_tile_model;
     bit stale;             // decided as matching no trigger at a fourth sync
     int marker;            // index of a time or sync marker in the hit buffer, else -1
     longint place;         // merge order in the hit buffer
+    bit fine;              // stamped with fine time
+    logic [3:0] choices;   // fine times it may carry, one bit each
   } hit_t;
 
   typedef struct {
@@ -533,6 +641,7 @@ class nbk_tile_model;
     longint when;          // cycle of the stamp
     int channel;
     int origin;            // channel of the edge, -1 for a periodic firing
+    logic [3:0] choices;   // fine times of the edge, or of the fan-out
   } start_t;
 
   typedef struct {
@@ -567,6 +676,11 @@ class nbk_tile_model;
     h.stale = 0;
     h.marker = -1;
     h.place = 0;
+    h.fine = fine_at(k, when, known);
+    if (!known)
+      fail($sformatf("model: chip %0d channel %0d stamp at cycle %0d while MODE.fine may be loading",
+                     k, channel, when));
+    h.choices = 4'b0001;
     return h;
   endfunction
 
@@ -789,6 +903,8 @@ class nbk_tile_model;
     longint seq_to [NBK_NUM_CHANNELS][$];
     conversion_t conv [NBK_NUM_CHANNELS][$];
     longint firings [$];
+    logic [3:0] window_choices [longint][$];
+    logic [31:0] fine_select = regs[k][NBK_REG_FINE_SELECT];
     int samples = int'(regs[k][NBK_REG_SAMPLES][1:0]) + 1;
     int holdoff = int'(regs[k][NBK_REG_HOLDOFF][7:0]);
     int timeout = int'(regs[k][NBK_REG_CONV_TIMEOUT][7:0]);
@@ -803,23 +919,34 @@ class nbk_tile_model;
       seq_to[c].push_back(busy_until[k][c]);
     end
 
+    // Fine times of the enabled channels' edges, window by window: the
+    // fan-out carries the smallest of them
+    foreach (discs[k][i])
+      if (enable[discs[k][i].channel])
+        window_choices[discs[k][i].when].push_back(fine_choices(k, discs[k][i].offset_ps));
+
     // Self and cross from the discriminator edges
     foreach (discs[k][i]) begin
       automatic int c = discs[k][i].channel;
       automatic longint n = discs[k][i].when;
       automatic bit ambiguous;
       automatic logic [31:0] mode = mode_at(k, n + 2, 6'h0C, ambiguous);
+      automatic logic [3:0] own = fine_choices(k, discs[k][i].offset_ps);
+      automatic logic [3:0] fanned;
       if (ambiguous)
         fail($sformatf("model: chip %0d channel %0d edge at cycle %0d during a MODE write", k, c, n));
       if (!enable[c]) continue;
-      if (mode[2]) starts.push_back('{test: n + 2, order: 1, when: n, channel: c, origin: c});
+      fanned = smallest_choices(window_choices[n]);
+      if (mode[2])
+        starts.push_back('{test: n + 2, order: 1, when: n, channel: c, origin: c, choices: own});
       // With its self source on, a channel takes its own edge only as a self
       // start. An edge it ignored as busy must not start it a cycle later
       // through the fan-out, which starts only the other channels.
       if (mode[3])
         for (int c2 = 0; c2 < NBK_NUM_CHANNELS; c2++)
           if (enable[c2] && !(c2 == c && mode[2]))
-            starts.push_back('{test: n + 3, order: 0, when: n, channel: c2, origin: c});
+            starts.push_back('{test: n + 3, order: 0, when: n, channel: c2, origin: c,
+                               choices: fanned});
     end
 
     // Periodic forced triggers
@@ -827,7 +954,8 @@ class nbk_tile_model;
     foreach (firings[i])
       for (int c = 0; c < NBK_NUM_CHANNELS; c++)
         if (enable[c])
-          starts.push_back('{test: firings[i], order: 2, when: firings[i], channel: c, origin: -1});
+          starts.push_back('{test: firings[i], order: 2, when: firings[i], channel: c, origin: -1,
+                             choices: 4'b0001});
 
     starts.sort(x) with (x.test * 4 + longint'(x.order));
 
@@ -846,6 +974,13 @@ class nbk_tile_model;
             break;
           end
       h = new_hit(k, c, st.when);
+      if (h.fine) h.choices = st.choices;
+      // Code-density counters: own edges through the self source, once per hit
+      if (h.fine && st.order == 1 &&
+          (fine_select[NBK_FINE_SELECT_ALL] || int'(fine_select[5:0]) == c)) begin
+        if ($countones(h.choices) == 1) fine_counts[k][lowest_choice(h.choices)]++;
+        for (int q = 0; q < 4; q++) if (h.choices[q]) fine_counts_max[k][q]++;
+      end
       for (int s = 0; s < samples; s++) begin
         automatic conversion_t cv;
         automatic longint deadline = next_start + timeout;
@@ -909,10 +1044,23 @@ class nbk_tile_model;
             h = new_hit(k, c, at);
             h.samples = 1;
             h.codes[0] = regs[k][NBK_REG_INJ_CODE][7:0];
+            if (h.fine)
+              h.choices = 4'b0001 << regs[k][NBK_REG_INJ_CODE][NBK_INJ_CODE_FINE_HI:NBK_INJ_CODE_FINE_LO];
             h.written = at + 2;
-            foreach (entries[c][j])
-              if (entries[c][j].when <= at && entries[c][j].written > h.written)
-                h.written = entries[c][j].written;
+            // With fine time a sequence of the injection's stamp and a larger
+            // fine time writes after the injected entry
+            foreach (entries[c][j]) begin
+              automatic bit older = entries[c][j].when < at ||
+                                    (entries[c][j].when == at &&
+                                     (!h.fine || lowest_choice(entries[c][j].choices) <=
+                                                 lowest_choice(h.choices)));
+              if (h.fine && entries[c][j].when == at &&
+                  $countones(entries[c][j].choices | h.choices) > 1 &&
+                  (entries[c][j].choices & h.choices) != 0)
+                fail($sformatf("model: chip %0d channel %0d injection order against a sequence of its stamp not decidable",
+                               k, c));
+              if (older && entries[c][j].written > h.written) h.written = entries[c][j].written;
+            end
             h.written_max = h.written + 4;
             entries[c].push_back(h);
           end
@@ -1035,12 +1183,19 @@ class nbk_tile_model;
   endfunction
 
   function logic [63:0] hit_packet(int k, hit_t h, int s, bit is_tagged, bit multi,
-                                   logic [6:0] trig);
+                                   logic [6:0] trig, int q = -1);
     logic [63:0] p = '0;
+    if (q < 0) q = lowest_choice(h.choices);
     p[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = 6'(h.channel);
     p[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = h.stamp[23:0];
     p[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = h.codes[s];
     p[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = 2'(s);
+    if (h.fine) begin
+      // Only sample 0 of a tagged hit is tagged, and carries q where the index was
+      is_tagged = is_tagged && s == 0;
+      if (is_tagged) p[NBK_HIT_TAG_FINE_HI:NBK_HIT_TAG_FINE_LO] = 2'(q);
+      else p[NBK_HIT_FINE_HI:NBK_HIT_FINE_LO] = 2'(q);
+    end
     if (is_tagged) begin
       p[NBK_HIT_MULTI] = multi;
       p[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = trig[2:0];
@@ -1147,6 +1302,8 @@ class nbk_tile_model;
   // output stage holds three records and the matcher two more ahead of their
   // decision, and we take both to refill as soon as a record is in the banks.
   static const int HELD_OUTSIDE = NBK_BUFFER_OUTPUT_STAGE + 2;
+  // Merge order within a cycle: drop runs, then hits by fine time and channel
+  static const int PLACE_SCALE = 512;
   static const int BUFFER_RUN_SOURCE = 63;
 
   function void buffer_add(int k, int readout, hit_t h, longint lo, longint hi,
@@ -1205,7 +1362,7 @@ class nbk_tile_model;
     longint load_hi;
     lo = m.when;
     hi = m.when + horizon + 1 + fifo_slack + 16;
-    place = m.when * 128 - 1;
+    place = m.when * PLACE_SCALE - 1;
     if (first_sync[k] < 0) return;
     for (int i = first_sync[k]; i < syncs.size(); i++) begin
       automatic longint offset = m.when - syncs[i].commit;
@@ -1213,7 +1370,7 @@ class nbk_tile_model;
       load_range(k, i, load_lo, load_hi);
       lo = load_lo;
       hi = load_hi + horizon + fifo_slack + 16;
-      place = syncs[i].commit * 128 + offset + 1;
+      place = syncs[i].commit * PLACE_SCALE + offset + 1;
       return;
     end
   endfunction
@@ -1238,7 +1395,8 @@ class nbk_tile_model;
 
     order = hits;
     foreach (order[i])
-      order[i].place = order[i].when * 128 + (order[i].run ? 0 : 1 + order[i].channel);
+      order[i].place = order[i].when * PLACE_SCALE +
+                       (order[i].run ? 0 : 1 + 64 * lowest_choice(order[i].choices) + order[i].channel);
     if (buffer_checked)
       foreach (markers[m]) begin
         automatic hit_t h;
@@ -1486,9 +1644,14 @@ class nbk_tile_model;
       if (readout == NBK_READOUT_TRIGGERED && match < 0) continue;
       for (int s = 0; s < hits[i].samples; s++) begin
         automatic record_t r;
-        r.kind = (match >= 0) ? NBK_KIND_TAG : NBK_KIND_HIT;
+        r.kind = (match >= 0 && (s == 0 || !hits[i].fine)) ? NBK_KIND_TAG : NBK_KIND_HIT;
         r.bits = hit_packet(k, hits[i], s, match >= 0, match_count > 1,
                             (match >= 0) ? ts[match].id : 7'd0);
+        for (int q = lowest_choice(hits[i].choices) + 1; q < 4; q++)
+          if (hits[i].choices[q])
+            alternate_of[{r.kind, hit_packet(k, hits[i], s, match >= 0, match_count > 1,
+                                             (match >= 0) ? ts[match].id : 7'd0, q)}] =
+              {r.kind, r.bits};
         r.epoch = hits[i].epoch;
         r.when = hits[i].when;
         r.may_be_lost = loss_from[k] >= 0 && hits[i].when >= loss_from[k] &&
@@ -1711,6 +1874,29 @@ class nbk_tile_model;
                     what, k, {high, stamp}, expected, packet_str(r.kind, r.bits)));
   endfunction
 
+  // A hit packet read in the format of its epoch
+  typedef struct {
+    int channel;
+    logic [23:0] stamp;
+    int q;
+    int sample;
+  } hit_fields_t;
+
+  function hit_fields_t parse_hit(record_t r, bit fine);
+    hit_fields_t f;
+    f.channel = int'(r.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]);
+    f.stamp = r.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
+    f.q = 0;
+    f.sample = int'(r.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]);
+    if (fine && r.kind == NBK_KIND_TAG) begin
+      f.q = int'(r.bits[NBK_HIT_TAG_FINE_HI:NBK_HIT_TAG_FINE_LO]);
+      f.sample = 0;
+    end else if (fine) begin
+      f.q = int'(r.bits[NBK_HIT_FINE_HI:NBK_HIT_FINE_LO]);
+    end
+    return f;
+  endfunction
+
   function bit is_time_marker(record_t r);
     return r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_TIME_MARKER;
   endfunction
@@ -1732,7 +1918,13 @@ class nbk_tile_model;
     logic [23:0] last_stamp;
     bit have_stamp = 0;
     record_t previous;
+    hit_fields_t previous_fields;
     bit have_previous = 0;
+    int last_q = 0;
+    // Format of the epoch being read, from the sync that opened it
+    int sync_index = window_first_sync - 1;
+    bit fine_known;
+    bit fine = fine_of_sync(k, sync_index, fine_known);
 
     predict(k, expected, summaries);
     foreach (expected[i]) begin
@@ -1790,6 +1982,8 @@ class nbk_tile_model;
           end
           epoch = int'(r.bits[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO]);
           have_stamp = 0;
+          sync_index++;
+          fine = fine_of_sync(k, sync_index, fine_known);
         end else if (sub == NBK_SUB_DROP_RUN) begin
           // A drop run takes its place in the stream by its first stamp
           automatic logic [23:0] first = r.bits[NBK_RUN_FIRST_HI:NBK_RUN_FIRST_LO];
@@ -1798,6 +1992,7 @@ class nbk_tile_model;
                   $sformatf("%s: chip %0d drop run stamp %06h after %06h: %s", what, k, first,
                             last_stamp, packet_str(r.kind, r.bits)));
           last_stamp = first;
+          last_q = 0;
           have_stamp = 1;
           if (pending.exists(key) && pending[key] > 0) begin
             pending[key]--;
@@ -1828,30 +2023,49 @@ class nbk_tile_model;
 
       // Hits: order, consecutive samples, then content
       begin
-        automatic logic [23:0] stamp = r.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
-        automatic int channel = int'(r.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]);
-        automatic int sample = int'(r.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]);
+        automatic hit_fields_t fields = parse_hit(r, fine);
+        automatic logic [23:0] stamp = fields.stamp;
+        automatic int channel = fields.channel;
+        automatic int sample = fields.sample;
+        if (!fine_known)
+          fail($sformatf("%s: chip %0d format of epoch %0d not known to the model: %s", what, k,
+                         epoch, packet_str(r.kind, r.bits)));
+        if (fine)
+          check(r.kind == NBK_KIND_TAG || r.bits[NBK_HIT_FINE_LO-1:NBK_HIT_TRIG_LO] == '0,
+                $sformatf("%s: chip %0d untagged fine-time hit with bits [9:8] set: %s", what, k,
+                          packet_str(r.kind, r.bits)));
         if (have_stamp) begin
           check(!older24(stamp, last_stamp),
                 $sformatf("%s: chip %0d stamp %06h after %06h: %s", what, k, stamp, last_stamp,
                           packet_str(r.kind, r.bits)));
+          if (sample == 0 && stamp == last_stamp)
+            check(fields.q >= last_q,
+                  $sformatf("%s: chip %0d stamp %06h fine time %0d after fine time %0d: %s", what,
+                            k, stamp, fields.q, last_q, packet_str(r.kind, r.bits)));
           if (sample == 0 && stamp == last_stamp && have_previous &&
-              channel / 8 == int'(previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]) / 8)
-            check(channel > int'(previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]),
+              fields.q == previous_fields.q && channel / 8 == previous_fields.channel / 8)
+            check(channel > previous_fields.channel,
                   $sformatf("%s: chip %0d equal stamps of one merge group out of channel order: %s",
                             what, k, packet_str(r.kind, r.bits)));
         end
         if (sample > 0)
-          check(have_previous &&
-                previous.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] == 6'(channel) &&
-                previous.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] == stamp &&
-                int'(previous.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]) == sample - 1,
+          check(have_previous && previous_fields.channel == channel &&
+                previous_fields.stamp == stamp && previous_fields.q == fields.q &&
+                previous_fields.sample == sample - 1,
                 $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s",
                           what, k, sample, packet_str(r.kind, r.bits)));
         last_stamp = stamp;
+        last_q = fields.q;
         have_stamp = 1;
         previous = r;
+        previous_fields = fields;
         have_previous = 1;
+        if ((!pending.exists(key) || pending[key] == 0) && alternate_of.exists(key) &&
+            pending.exists(alternate_of[key]) && pending[alternate_of[key]] > 0) begin
+          $display("[%0t] %s: chip %0d fine time of an edge on a sampling instant taken as %0d: %s",
+                   $time, what, k, fields.q, packet_str(r.kind, r.bits));
+          key = alternate_of[key];
+        end
         if (pending.exists(key) && pending[key] > 0) begin
           pending[key]--;
           checked++;

@@ -400,6 +400,14 @@ package nbk_tile_pkg;
   int adc_max_cycles [MAX_CHIPS];
   int late_done_requests [MAX_CHIPS][$];
 
+  // DLL of each chip, index p - 1 for phase p; the bench applies a change at the next clock edge
+  localparam int PHASE_RUNNING = 0;
+  localparam int PHASE_STOPPED_HIGH = 1;
+  localparam int PHASE_STOPPED_LOW = 2;
+  localparam int PHASE_NEVER_STARTED = 3;
+  int phase_mode [MAX_CHIPS][3];
+  int phase_offset_ps [MAX_CHIPS][3];
+
 `include "nbk_tile_model.svh"
 
 endpackage

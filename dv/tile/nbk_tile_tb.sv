@@ -68,11 +68,42 @@ module nbk_tile_tb #(
   endfunction
 
   for (genvar k = 0; k < CHIPS; k++) begin : g_chip
+    wire [2:0] clk_phase;
+
+    nbk_dll_model #(
+      .PERIOD_PS(CLK_PERIOD_PS)
+    ) u_dll (
+      .clk(clk),
+      .clk_phase(clk_phase)
+    );
+
+    // Phase controls from the package, taken at the clock edge
+    int applied_mode [3] = '{PHASE_RUNNING, PHASE_RUNNING, PHASE_RUNNING};
+    int applied_offset [3] = '{0, 0, 0};
+
+    always @(posedge clk) begin
+      for (int p = 1; p <= 3; p++) begin
+        if (phase_offset_ps[k][p-1] != applied_offset[p-1]) begin
+          u_dll.set_offset(p, phase_offset_ps[k][p-1]);
+          applied_offset[p-1] = phase_offset_ps[k][p-1];
+        end
+        if (phase_mode[k][p-1] != applied_mode[p-1]) begin
+          case (phase_mode[k][p-1])
+            PHASE_STOPPED_HIGH: u_dll.stop_high(p);
+            PHASE_STOPPED_LOW: u_dll.stop_low(p);
+            PHASE_NEVER_STARTED: u_dll.never_start(p);
+            default: u_dll.run(p);
+          endcase
+          applied_mode[p-1] = phase_mode[k][p-1];
+        end
+      end
+    end
+
     nbk_chip #(
       .NUM_CHANNELS(NCH)
     ) u_chip (
       .clk(clk),
-      .clk_phase(3'b000),
+      .clk_phase(clk_phase),
       .rst_n(rst_n & chip_rst_n[k]),
       .disc(disc[k]),
       .adc_start(adc_start[k]),
@@ -543,8 +574,18 @@ module nbk_tile_tb #(
     if (access == REG_RW)
       check((value & reg_mask(addr)) == (data & reg_mask(addr)),
             $sformatf("chip %0d: write %02h = %08h replied %08h", k, addr, data, value));
+    if (addr == NBK_REG_MODE) check_fine_active(k, value, "MODE write reply");
     model.note_write(k, addr, data);
   endtask
+
+  // MODE.fine_active against the value the model has in force
+  function automatic void check_fine_active(int k, logic [31:0] value, string what);
+    bit known;
+    bit active = model.fine_at(k, now_edge(), known);
+    if (known)
+      check(value[NBK_MODE_FINE_ACTIVE] == active,
+            $sformatf("chip %0d: %s MODE %08h, fine_active expected %0d", k, what, value, active));
+  endfunction
 
   task automatic read_reg(int k, logic [7:0] addr, output logic [31:0] value);
     /*verilator no_inline_task*/
@@ -846,7 +887,7 @@ module nbk_tile_tb #(
     pulses[k][channel].push_back(when);
     disc_requests[k].push_back('{channel: channel, when: when, offset_ps: offset_ps,
                                  high_cycles: 3});
-    model.note_disc(k, channel, when);
+    model.note_disc(k, channel, when, offset_ps);
   endtask
 
   function automatic int random_offset();
@@ -996,6 +1037,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_cut.svh"
   `include "nbk_tile_overflow.svh"
   `include "nbk_tile_markers.svh"
+  `include "nbk_tile_fine.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1079,6 +1121,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_cut_")) run_cut_test(test_name);
         else if (has_prefix(test_name, "tile_overflow_")) run_overflow_test(test_name);
         else if (has_prefix(test_name, "tile_markers_")) run_markers_test(test_name);
+        else if (has_prefix(test_name, "tile_fine_")) run_fine_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();

@@ -29,6 +29,10 @@ task automatic check_register_map(int k);
       REG_RW: begin
         value = model.regs[k][addr];
         if (addr == NBK_REG_ROUTE) value |= (32'(up_port[k]) << 12) | (32'b1 << 14);
+        if (addr == NBK_REG_MODE) begin
+          automatic bit active = model.fine_at(k, now_edge(), known);
+          value[NBK_MODE_FINE_ACTIVE] = active;
+        end
       end
       REG_RO: begin
         if (addr == NBK_REG_ID_CODE) value = NBK_ID_CODE_VALUE;

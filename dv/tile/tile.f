@@ -13,8 +13,10 @@
 +incdir+dv/tile_cut
 +incdir+dv/tile_overflow
 +incdir+dv/tile_markers
++incdir+dv/tile_fine
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
 dv/tile/nbk_fe_bfm.sv
+dv/common/nbk_dll_model.sv
 dv/tile/nbk_tile_tb.sv
