@@ -659,6 +659,10 @@ its hit with the same channel, stamp and fine time, and that a trigger
 summary counts hits. The write reply and every read of ``MODE`` must show
 ``fine_active`` as the model has it in force.
 
+Tests with the cross, periodic or injection source enable only the chip's
+8 channels, because those sources start every enabled channel and the model
+counts all 64 ``CH_ENABLE`` bits.
+
 The model counts a hit for ``FINE_COUNT``\ *q* when its channel takes its
 own edge through the self source with fine time in force and the channel is
 selected by ``FINE_SELECT``. Where the fine time may go either way, the count

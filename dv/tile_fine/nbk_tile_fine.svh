@@ -89,6 +89,13 @@ task automatic check_fine_counts(string what);
   end
 endtask
 
+// Cross and periodic triggers start every enabled channel, so only the chip's own are enabled
+task automatic enable_own_channels();
+  /*verilator no_inline_task*/
+  configure_all(NBK_REG_CH_ENABLE_LO, (NCH >= 32) ? 32'hFFFF_FFFF : (32'h1 << NCH) - 32'h1);
+  configure_all(NBK_REG_CH_ENABLE_HI, (NCH >= 64) ? 32'hFFFF_FFFF : 32'h0);
+endtask
+
 // Fine time on from the next sync, in a window of its own
 task automatic fine_on_at_sync(logic [31:0] mode);
   /*verilator no_inline_task*/
@@ -216,6 +223,7 @@ task automatic test_fine_stopped_phase();
   // Chip 1's phase 2 never starts; the bench applies it at the first clock edge
   phase_mode[1][1] = PHASE_NEVER_STARTED;
   bring_up();
+  enable_own_channels();
   foreach (bfs_order[i]) write_reg(bfs_order[i], NBK_REG_SAMPLES, 32'(bfs_order[i] % 4));
   phase_mode[2][0] = PHASE_STOPPED_HIGH;
   phase_mode[3][2] = PHASE_STOPPED_LOW;
@@ -240,6 +248,7 @@ task automatic test_fine_inject_order();
   longint at;
   logic [31:0] at_time;
   bring_up();
+  enable_own_channels();
   configure_all(NBK_REG_INJ_MASK_LO, 32'h0000_000F);
   // Chip k injects fine time k
   foreach (bfs_order[i]) begin
@@ -249,7 +258,8 @@ task automatic test_fine_inject_order();
   fine_on_at_sync(MODE_SELF | MODE_CROSS | MODE_INJECTION);
   for (int round = 0; round < 2; round++) begin
     model.start_window();
-    at = now_edge() + 2500;
+    // Four INJ_TIME writes take about 2,000 cycles
+    at = now_edge() + 8000;
     at_time = model.tile_time(ROOT, at, known_dummy, epoch_dummy);
     configure_all(NBK_REG_INJ_TIME, at_time);
     // Own edges of the injection's cycle: channel 0 after, channel 1 before,
@@ -281,7 +291,7 @@ task automatic fine_count_round(logic [31:0] mode, string what);
   model.start_window();
   first = now_edge() + 200;
   if (mode & MODE_INJECTION) begin
-    configure_all(NBK_REG_INJ_TIME, model.tile_time(ROOT, first + 3000, known_dummy, epoch_dummy));
+    configure_all(NBK_REG_INJ_TIME, model.tile_time(ROOT, first + 6000, known_dummy, epoch_dummy));
     first = now_edge() + 200;
   end
   random_hits(40, first, 12000);
@@ -296,6 +306,7 @@ task automatic test_fine_code_density();
   /*verilator no_inline_task*/
   int total = 0;
   bring_up();
+  enable_own_channels();
   configure_all(NBK_REG_PERIOD, 32'd8192);
   configure_all(NBK_REG_INJ_MASK_LO, 32'h0000_0024);
   configure_all(NBK_REG_INJ_CODE, 32'h0000_02A5);
