@@ -10,6 +10,7 @@ module nbk_merge_tb;
   localparam integer RUN_SPAN_MAX = (1 << NBK_RUN_SPAN_W) - 1;
   localparam integer RUN_COUNT_MAX = (1 << NBK_RUN_COUNT_W) - 1;
   localparam integer RELEASE_SLACK = 8;
+  localparam integer ENT_W = NBK_ENT_FINE_W;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -17,7 +18,7 @@ module nbk_merge_tb;
 
   logic [          CHANNELS-1:0] head_valid = '0;
   logic [          CHANNELS-1:0] head_ready;
-  logic [CHANNELS*NBK_ENT_W-1:0] head_data = '0;
+  logic [    CHANNELS*ENT_W-1:0] head_data = '0;
   logic [                  31:0] now = '0;
   logic [                   1:0] epoch = '0;
   logic [                  15:0] horizon = 16'(NBK_RST_HORIZON);
@@ -34,22 +35,12 @@ module nbk_merge_tb;
   logic [                  31:0] low_water;
   logic [                   1:0] low_water_epoch;
 
-  // Heads widened to the fine-time entry, with the fine-time bits 0
-  function automatic logic [CHANNELS*NBK_ENT_FINE_W-1:0] widened(
-      logic [CHANNELS*NBK_ENT_W-1:0] data);
-    for (int c = 0; c < CHANNELS; c++) begin
-      widened[c*NBK_ENT_FINE_W+:NBK_ENT_FINE_W] = {
-        {(NBK_ENT_FINE_W - NBK_ENT_W) {1'b0}}, data[c*NBK_ENT_W+:NBK_ENT_W]
-      };
-    end
-  endfunction
-
   nbk_merge dut (
       .clk            (clk),
       .rst            (rst),
       .s_head_valid   (head_valid),
       .s_head_ready   (head_ready),
-      .s_head_data    (widened(head_data)),
+      .s_head_data    (head_data),
       .now            (now),
       .epoch          (epoch),
       .horizon        (horizon),
@@ -71,7 +62,7 @@ module nbk_merge_tb;
 
   // A hit waiting for its conversions, or an entry in a channel FIFO
   typedef struct {
-    logic [NBK_ENT_W-1:0] data;
+    logic [ENT_W-1:0] data;
     int epoch;
     longint stamp_cycle;
     longint done_cycle;
@@ -99,6 +90,8 @@ module nbk_merge_tb;
   run_t               run                       [CHANNELS];
   longint             channel_free              [CHANNELS];
   int                 burst_left                [CHANNELS];
+  longint             last_cycle                [CHANNELS];
+  int                 last_q                    [CHANNELS];
 
   // Loops over channels use a variable bound so that Verilator keeps them rolled
   int                 channel_count = CHANNELS;
@@ -117,6 +110,11 @@ module nbk_merge_tb;
   int                 synthetic_run_percent = 1;
   int                 max_samples = 4;
 
+  // Fine time: the format of the current epoch, and the stricter order checks
+  // of the fine test (every tie broken by channel, not only inside a group)
+  bit                 fine_on = 1'b0;
+  bit                 full_order = 1'b0;
+
   // In-progress multi-sample hit
   int                 active_channel = -1;
 
@@ -129,6 +127,8 @@ module nbk_merge_tb;
   // Results
   int records_out = 0, hits_in = 0, runs_in = 0, drops_in = 0, equal_ties = 0;
   int markers_out = 0;
+  int fine_ties = 0, runs_behind_larger_q = 0, fine_records = 0, cross_group_ties = 0;
+  int q_seen[4] = '{0, 0, 0, 0};
   int stall_cycles = 0;
   longint first_out = -1, last_out = -1;
 
@@ -142,8 +142,24 @@ module nbk_merge_tb;
     return signed_diff(sa, sb) < 0 ? -1 : (sa == sb ? 0 : 1);
   endfunction
 
+  // Full order key: epoch, stamp, fine time, then channel
+  function automatic int compare_fine(int ea, logic [31:0] sa, int qa, int ca, int eb,
+                                      logic [31:0] sb, int qb, int cb);
+    int order = compare_key(ea, sa, eb, sb);
+    if (order != 0) return order;
+    if (qa != qb) return (qa < qb) ? -1 : 1;
+    if (ca != cb) return (ca < cb) ? -1 : 1;
+    return 0;
+  endfunction
+
   function automatic logic [31:0] entry_stamp(entry_t item);
     return item.data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
+  endfunction
+
+  // Runs and hits stamped without fine time order with fine time 0
+  function automatic int entry_q(entry_t item);
+    if (item.data[NBK_ENT_RUN] || !item.data[NBK_ENT_FINE]) return 0;
+    return int'(item.data[NBK_ENT_Q_HI:NBK_ENT_Q_LO]);
   endfunction
 
   function automatic int epoch_of_field(logic [1:0] field);
@@ -153,8 +169,8 @@ module nbk_merge_tb;
 
   // Records an entry leaves as
   function automatic logic [63:0] entry_record(entry_t item, int channel, int sample);
-    logic [         63:0] value = '0;
-    logic [NBK_ENT_W-1:0] data = item.data;
+    logic [     63:0] value = '0;
+    logic [ENT_W-1:0] data = item.data;
     value[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO];
     value[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO];
     if (data[NBK_ENT_RUN]) begin
@@ -166,15 +182,27 @@ module nbk_merge_tb;
       value[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = 6'(channel);
       value[NBK_REC_CODE_HI:NBK_REC_CODE_LO]       = data[NBK_ENT_PAYLOAD_LO+8*sample+:8];
       value[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO]   = 2'(sample);
+      value[NBK_REC_Q_HI:NBK_REC_Q_LO]             = data[NBK_ENT_Q_HI:NBK_ENT_Q_LO];
+      value[NBK_REC_FINE]                          = data[NBK_ENT_FINE];
     end
     return value;
   endfunction
 
   // Channel side: hits, conversions, FIFO and drop runs
-  function automatic void start_hit(int channel, int samples, int done_after);
+  // A fine-format hit takes a random q unless one is given
+  function automatic void start_hit(int channel, int samples, int done_after, int q = -1);
     entry_t item;
     longint deadline = cycle + int'(horizon) - 1;
     item.data                                        = '0;
+    if (fine_on) begin
+      if (q < 0) q = $urandom_range(3);
+      // A channel writes the hits of one stamp in q order
+      if (last_cycle[channel] == cycle && q < last_q[channel]) q = last_q[channel];
+      last_cycle[channel]                  = cycle;
+      last_q[channel]                      = q;
+      item.data[NBK_ENT_FINE]              = 1'b1;
+      item.data[NBK_ENT_Q_HI:NBK_ENT_Q_LO] = 2'(q);
+    end
     item.data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO]     = now;
     item.data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO]     = 2'(epoch_count);
     item.data[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO]     = 2'(samples - 1);
@@ -222,6 +250,8 @@ module nbk_merge_tb;
   function automatic void push_synthetic_run(int channel, entry_t hit);
     entry_t item = hit;
     item.data[NBK_ENT_RUN] = 1'b1;
+    item.data[NBK_ENT_Q_HI:NBK_ENT_Q_LO] = '0;
+    item.data[NBK_ENT_FINE] = 1'b0;
     item.data[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO] = '0;
     item.data[NBK_ENT_PAYLOAD_HI:NBK_ENT_PAYLOAD_LO] = '0;
     item.data[NBK_ENT_PAYLOAD_LO+:NBK_RUN_SPAN_W] = NBK_RUN_SPAN_W'($urandom);
@@ -252,14 +282,22 @@ module nbk_merge_tb;
         push_entry(channel, item);
       end
     end
-    if (run[channel].open && NBK_CHANNEL_FIFO_DEPTH - fifo[channel].size() >= 2) write_run(channel);
+    if (run[channel].open && NBK_CHANNEL_FIFO_DEPTH - fifo[channel].size() >= 2) begin
+      if (expect_q[channel].size() > 0 && entry_stamp(expect_q[channel][$]) == run[channel].first &&
+          entry_q(expect_q[channel][$]) > 0)
+        runs_behind_larger_q++;
+      write_run(channel);
+    end
   endfunction
 
   // Oldest thing each channel can still deliver
-  function automatic bit channel_oldest(int channel, output int e, output logic [31:0] stamp);
+  function automatic bit channel_oldest(int channel, output int e, output logic [31:0] stamp,
+                                       output int q);
+    q = 0;
     if (expect_q[channel].size() > 0) begin
       e     = expect_q[channel][0].epoch;
       stamp = entry_stamp(expect_q[channel][0]);
+      q     = entry_q(expect_q[channel][0]);
       return 1'b1;
     end
     if (run[channel].open) begin
@@ -270,6 +308,7 @@ module nbk_merge_tb;
     if (staged[channel].size() > 0) begin
       e     = staged[channel][0].epoch;
       stamp = entry_stamp(staged[channel][0]);
+      q     = entry_q(staged[channel][0]);
       return 1'b1;
     end
     return 1'b0;
@@ -292,6 +331,7 @@ module nbk_merge_tb;
     logic [31:0] stamp = record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
     int          e = epoch_of_field(record[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]);
     int          channel = -1;
+    int          q;
     bit          is_marker = kind == NBK_REC_TIME_MARKER || kind == NBK_REC_SYNC_MARKER;
 
     records_out++;
@@ -318,9 +358,9 @@ module nbk_merge_tb;
       end
       `NBK_CHECK_EQ(record, sync_markers[0].record, "sync marker");
       for (int c = 0; c < channel_count; c++) begin
-        int          ce;
+        int          ce, cq;
         logic [31:0] cs;
-        if (channel_oldest(c, ce, cs))
+        if (channel_oldest(c, ce, cs, cq))
           `NBK_CHECK(
               ce >= sync_markers[0].epoch, $sformatf(
               "sync marker ahead of channel %0d record of epoch %0d stamp 'h%08h", c, ce, cs));
@@ -347,9 +387,9 @@ module nbk_merge_tb;
       `NBK_CHECK_EQ(record, time_markers[0].record, "time marker");
       // Marker wins ties: no record of its stamp or older may remain
       for (int c = 0; c < channel_count; c++) begin
-        int          ce;
+        int          ce, cq;
         logic [31:0] cs;
-        if (channel_oldest(c, ce, cs))
+        if (channel_oldest(c, ce, cs, cq))
           `NBK_CHECK(compare_key(ce, cs, e, stamp) >= 0, $sformatf(
                      "time marker 'h%08h ahead of channel %0d record 'h%08h", stamp, c, cs));
       end
@@ -387,10 +427,15 @@ module nbk_merge_tb;
           compare_key(
           e, stamp, time_markers[0].epoch, time_markers[0].record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]
           ) < 0, $sformatf("channel %0d record 'h%08h ahead of the time marker", channel, stamp));
+    q = entry_q(expect_q[channel][0]);
+    if (kind == NBK_REC_HIT && record[NBK_REC_FINE]) begin
+      fine_records++;
+      q_seen[q]++;
+    end
     for (int c = 0; c < channel_count; c++) begin
-      int          ce;
+      int          ce, cq;
       logic [31:0] cs;
-      if (c != channel && channel_oldest(c, ce, cs)) begin
+      if (c != channel && channel_oldest(c, ce, cs, cq)) begin
         int order = compare_key(ce, cs, e, stamp);
         `NBK_CHECK(order >= 0, $sformatf(
                    "channel %0d record 'h%08h (epoch %0d) left ahead of channel %0d 'h%08h (epoch %0d)",
@@ -401,12 +446,27 @@ module nbk_merge_tb;
                    cs,
                    ce
                    ));
-        if (order == 0) begin
+        if (order == 0 && (cq != q)) begin
+          fine_ties++;
+          `NBK_CHECK(cq > q, $sformatf(
+                     "equal stamp 'h%08h: channel %0d q %0d left ahead of channel %0d q %0d",
+                     stamp,
+                     channel,
+                     q,
+                     c,
+                     cq
+                     ));
+        end else if (order == 0) begin
           equal_ties++;
-          if (c / GROUP == channel / GROUP)
-            `NBK_CHECK(
-                c > channel, $sformatf(
-                "equal stamp 'h%08h: channel %0d left ahead of channel %0d", stamp, channel, c));
+          if (c / GROUP != channel / GROUP) cross_group_ties++;
+          if (full_order || c / GROUP == channel / GROUP)
+            `NBK_CHECK(c > channel, $sformatf(
+                       "equal stamp 'h%08h and q %0d: channel %0d left ahead of channel %0d",
+                       stamp,
+                       q,
+                       channel,
+                       c
+                       ));
         end
       end
     end
@@ -477,9 +537,9 @@ module nbk_merge_tb;
           passed = 1'b0;
         end
         for (int c = 0; c < channel_count; c++) begin
-          int          ce;
+          int          ce, cq;
           logic [31:0] cs;
-          if (channel_oldest(c, ce, cs) && compare_key(e, low_water, ce, cs) > 0) begin
+          if (channel_oldest(c, ce, cs, cq) && compare_key(e, low_water, ce, cs) > 0) begin
             `NBK_ERROR($sformatf(
                        "low-water mark 'h%08h (epoch %0d) newer than channel %0d record 'h%08h (epoch %0d) still to come",
                        low_water,
@@ -568,15 +628,15 @@ module nbk_merge_tb;
   endfunction
 
   task automatic drive_heads();
-    logic [CHANNELS*NBK_ENT_W-1:0] data = head_data;
+    logic [CHANNELS*ENT_W-1:0] data = head_data;
     logic [          CHANNELS-1:0] valid = '0;
     for (int c = 0; c < channel_count; c++) begin
       channel_cycle(c);
       if (fifo[c].size() > 0) begin
         valid[c]                     = 1'b1;
-        data[NBK_ENT_W*c+:NBK_ENT_W] = fifo[c][0].data;
+        data[ENT_W*c+:ENT_W] = fifo[c][0].data;
       end else begin
-        data[NBK_ENT_W*c+:NBK_ENT_W] = {NBK_ENT_W{1'bx}};
+        data[ENT_W*c+:ENT_W] = {ENT_W{1'bx}};
       end
     end
     head_valid <= valid;
@@ -737,6 +797,91 @@ module nbk_merge_tb;
     `NBK_CHECK(markers_out >= 4, "markers left");
   endtask
 
+  // Two hits of one stamp on a channel whose FIFO has one slot left: the
+  // first takes the slot with q > 0 and the second opens a run of that stamp
+  // The older entries are 8 cycles apart, so that two of them leave in time
+  // for the run to meet its deadline.
+  task automatic run_behind_larger_q();
+    int first_q = $urandom_range(3, 1);
+    int channel = $urandom_range(CHANNELS - 1);
+    while (staged[channel].size() + fifo[channel].size() > 0 || run[channel].open ||
+           cycle < channel_free[channel]) begin
+      step(1'b1);
+      channel = $urandom_range(CHANNELS - 1);
+    end
+    for (int k = 0; k < NBK_CHANNEL_FIFO_DEPTH - 1; k++) begin
+      start_hit(channel, 1, 1);
+      channel_free[channel] = cycle + 64;
+      repeat (8) step(1'b1);
+    end
+    start_hit(channel, random_samples(), 1, first_q);
+    start_hit(channel, 1, 2);
+    channel_free[channel] = cycle + 64;
+    // Other channels on the same stamp with every q
+    for (int c = 0; c < channel_count; c++)
+    if (c != channel && $urandom_range(3) == 0)
+      start_hit(c, random_samples(), 1 + $urandom_range(int'(horizon) - 2));
+  endtask
+
+  task automatic test_fine();
+    logic [31:0] marker = 32'h0500_0000;
+    full_order = 1'b1;
+    fine_on    = 1'b1;
+    horizon <= 16'(96 + $urandom_range(64));
+    start_run(marker - 32'd30000);
+    synthetic_run_percent = 0;
+    hit_per_mille         = 3;
+    burst_per_mille       = 0;
+
+    // Equal stamps on every channel with random q, and runs behind a larger q
+    // Each burst drains before the next run is made, so that the run's older
+    // entries are not held behind it and the run meets its deadline.
+    for (int k = 0; k < 12; k++) begin
+      repeat (100) step(1'b1);
+      all_channels(random_samples(), 1);
+      repeat (2 * int'(horizon) + 300) step(1'b1);
+      run_behind_larger_q();
+    end
+
+    // Fine time off for one epoch, then on again
+    repeat (300) step(1'b1);
+    fine_on = 1'b0;
+    step(1'b1, 1'b1, 32'd700);
+    repeat (100) step(1'b1);
+    all_channels(random_samples(), 1);
+    repeat (2 * int'(horizon) + 300) step(1'b1);
+    run_behind_larger_q();
+    repeat (600) step(1'b1);
+    fine_on = 1'b1;
+    step(1'b1, 1'b1, (marker - 32'd1000) - now - 32'd1);
+    all_channels(random_samples(), 1);
+    repeat (600) step(1'b1);
+
+    // The time marker against fine hits on the stamps around it
+    while (now != marker - 32'd2) step(1'b1);
+    for (int c = 0; c < channel_count; c += 2) start_hit(c, random_samples(), 3, 3);
+    step(1'b1);
+    all_channels(random_samples(), 2);
+    step(1'b1);
+    for (int c = 1; c < channel_count; c += 2) start_hit(c, 1, 2);
+    repeat (400) step(1'b1);
+    for (int k = 0; k < 4; k++) begin
+      run_behind_larger_q();
+      repeat (300) step(1'b1);
+    end
+    finish_run();
+
+    $display("%s: fine records by q %0d %0d %0d %0d, %0d ties decided by q, %0d ties across groups, %0d runs behind a larger q",
+             test_name, q_seen[0], q_seen[1], q_seen[2], q_seen[3], fine_ties, cross_group_ties,
+             runs_behind_larger_q);
+    foreach (q_seen[q]) `NBK_CHECK(q_seen[q] > 0, $sformatf("fine records with q %0d", q));
+    `NBK_CHECK(fine_ties > 0, "equal stamps decided by q");
+    `NBK_CHECK(cross_group_ties > 0, "equal stamps and q across groups");
+    `NBK_CHECK(runs_behind_larger_q > 0, "a run behind an entry of its stamp with a larger q");
+    `NBK_CHECK(fine_records < hits_in, "hits without fine time");
+    `NBK_CHECK(markers_out >= 3, "markers left");
+  endtask
+
   initial begin
     seed                    = nbk_tb_pkg::tb_seed();
     nbk_tb_pkg::error_limit = 200;
@@ -748,6 +893,7 @@ module nbk_merge_tb;
       "wrap":         test_wrap();
       "backlog":      test_backlog();
       "markers":      test_markers();
+      "fine":         test_fine();
       default:        `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

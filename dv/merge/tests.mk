@@ -25,3 +25,7 @@ TEST_merge_backlog_ARGS := +seed=24 +test=backlog +timeout=100000
 TESTS += merge_markers
 TEST_merge_markers_BENCH := merge_tb
 TEST_merge_markers_ARGS := +seed=25 +test=markers +timeout=100000
+
+TESTS += merge_fine
+TEST_merge_fine_BENCH := merge_tb
+TEST_merge_fine_ARGS := +seed=26 +test=fine +timeout=100000
