@@ -38,6 +38,8 @@ module nbk_matcher_tb;
   logic                  evt_ready = 1'b0;
   logic [           1:0] evt_kind;
   logic [NBK_BODY_W-1:0] evt_body;
+  logic                  evt_fine;
+  logic [NBK_FINE_W-1:0] evt_q;
   logic accepted_event, late_event, busy_event, missed_event, stale_event;
 
   nbk_matcher dut (
@@ -67,8 +69,8 @@ module nbk_matcher_tb;
       .m_evt_ready        (evt_ready),
       .m_evt_kind         (evt_kind),
       .m_evt_body         (evt_body),
-      .m_evt_fine         (),
-      .m_evt_q            (),
+      .m_evt_fine         (evt_fine),
+      .m_evt_q            (evt_q),
       .trig_accepted_event(accepted_event),
       .trig_late_event    (late_event),
       .trig_busy_event    (busy_event),
@@ -90,6 +92,8 @@ module nbk_matcher_tb;
   int      pending  [$];
   int      buffered [$];
   int      read_back[$];
+
+  logic [1:0] readout_order[3] = '{NBK_READOUT_TRIGGERED, NBK_READOUT_COMBINED, NBK_READOUT_STREAM};
 
   // Triggers
   typedef struct {
@@ -153,6 +157,8 @@ module nbk_matcher_tb;
   // every tagged hit, the other reading of the hit count
   bit                 count_samples = 1'b0;
   longint             hits_blocked_until = 0;
+  // Share of hits stamped with fine time, each with a random q
+  int                 fine_percent = 0;
 
   // Observed totals
   int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
@@ -173,6 +179,8 @@ module nbk_matcher_tb;
   int hits_emitted = 0, tagged_emitted = 0, summaries_emitted = 0, multi_emitted = 0;
   int runs_emitted = 0, markers_emitted = 0;
   int flagged_emitted = 0, most_waiting = 0;
+  int fine_tagged = 0, fine_continued = 0, fine_untagged = 0, coarse_tagged_later = 0;
+  int fine_by_q[4] = '{0, 0, 0, 0};
   bit                    evt_held = 1'b0;
   logic [           1:0] held_kind;
   logic [NBK_BODY_W-1:0] held_body;
@@ -270,11 +278,13 @@ module nbk_matcher_tb;
         tag = tag_of(index, multi);
         if (readout == NBK_READOUT_TRIGGERED && tag < 0) return 1'b0;
         kind = (tag < 0) ? NBK_KIND_HIT : NBK_KIND_TAG;
+        // With fine time only sample 0 of a tagged hit leaves tagged
+        if (data[NBK_REC_FINE] && data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] != 0) kind = NBK_KIND_HIT;
         packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
         packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = data[NBK_REC_STAMP_LO+:24];
         packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = data[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
         packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO];
-        if (tag >= 0) begin
+        if (kind == NBK_KIND_TAG) begin
           packet[NBK_HIT_MULTI]                   = multi;
           packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO] = 3'(accepted[tag].id);
         end
@@ -322,8 +332,16 @@ module nbk_matcher_tb;
   endfunction
 
   function automatic void add_hit(int channel, int samples);
+    bit fine = 1'b0;
+    int q = 0;
+    if (fine_percent > 0 && $urandom_range(99) < fine_percent) begin
+      fine = 1'b1;
+      q    = $urandom_range(3);
+    end
     for (int s = 0; s < samples; s++) begin
       logic [63:0] data = '0;
+      data[NBK_REC_FINE]                          = fine;
+      data[NBK_REC_Q_HI:NBK_REC_Q_LO]             = 2'(q);
       data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
       data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]     = 2'(epoch_count);
       data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = now;
@@ -613,6 +631,21 @@ module nbk_matcher_tb;
                  want_body
                  ));
       records[index].emitted = 1'b1;
+      if (kind_of(index) == NBK_REC_HIT) begin
+        logic [63:0] data = records[index].data;
+        `NBK_CHECK(evt_fine === data[NBK_REC_FINE] && evt_q === data[NBK_REC_Q_HI:NBK_REC_Q_LO],
+                   $sformatf("record %0d left with fine %0d q %0d, expected fine %0d q %0d", index,
+                             evt_fine, evt_q, data[NBK_REC_FINE], data[NBK_REC_Q_HI:NBK_REC_Q_LO]));
+        if (data[NBK_REC_FINE]) begin
+          bit multi;
+          fine_by_q[data[NBK_REC_Q_HI:NBK_REC_Q_LO]]++;
+          if (want_kind == NBK_KIND_TAG) fine_tagged++;
+          else if (tag_of(index, multi) >= 0) fine_continued++;
+          else fine_untagged++;
+        end else if (want_kind == NBK_KIND_TAG && data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] != 0) begin
+          coarse_tagged_later++;
+        end
+      end
       if (readout != NBK_READOUT_STREAM) begin
         logic [1:0] record_kind = kind_of(index);
         if (record_kind == NBK_REC_HIT)
@@ -871,6 +904,11 @@ module nbk_matcher_tb;
     ring_turned_hits     = 0;
     cross_epoch_tags     = 0;
     definite_busy        = 0;
+    fine_tagged          = 0;
+    fine_continued       = 0;
+    fine_untagged        = 0;
+    coarse_tagged_later  = 0;
+    foreach (fine_by_q[q]) fine_by_q[q] = 0;
   endtask
 
   task automatic start_run(logic [1:0] mode, logic [31:0] start_time);
@@ -1024,6 +1062,33 @@ module nbk_matcher_tb;
     $display("sync: %0d hits tagged by a trigger of another epoch", cross_epoch_tags);
   endtask
 
+  // Fine-format hits with random q mixed with hits stamped without fine time,
+  // in every readout mode
+  task automatic test_fine();
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    foreach (readout_order[k]) begin
+      start_run(readout_order[k], $urandom);
+      fine_percent   = 70;
+      hit_per_mille  = 150;
+      trig_per_mille = 10;
+      run_per_mille  = 2;
+      run_random(k == 2 ? 6000 : 15000);
+      $display("fine %0d: fine hits tagged %0d, continued untagged %0d, untagged %0d, by q %0d %0d %0d %0d; coarse samples tagged after the first %0d",
+               readout_order[k], fine_tagged, fine_continued, fine_untagged, fine_by_q[0],
+               fine_by_q[1], fine_by_q[2], fine_by_q[3], coarse_tagged_later);
+      if (readout_order[k] != NBK_READOUT_STREAM) begin
+        `NBK_CHECK(fine_tagged > 0, "fine hits tagged");
+        `NBK_CHECK(fine_continued > 0, "later samples of tagged fine hits");
+        `NBK_CHECK(coarse_tagged_later > 0, "later samples of tagged hits without fine time");
+      end
+      if (readout_order[k] != NBK_READOUT_TRIGGERED)
+        `NBK_CHECK(fine_untagged > 0, "fine hits untagged");
+      foreach (fine_by_q[q]) `NBK_CHECK(fine_by_q[q] > 0, $sformatf("fine hits with q %0d", q));
+    end
+  endtask
+
   initial begin
     seed                    = nbk_tb_pkg::tb_seed();
     nbk_tb_pkg::error_limit = 200;
@@ -1057,6 +1122,7 @@ module nbk_matcher_tb;
         run_random(8000);
       end
       "sync":    test_sync();
+      "fine":    test_fine();
       default:   `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

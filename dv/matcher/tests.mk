@@ -37,3 +37,7 @@ TEST_matcher_sync_ARGS := +seed=17 +test=sync +timeout=200000
 TESTS += matcher_flood
 TEST_matcher_flood_BENCH := matcher_tb
 TEST_matcher_flood_ARGS := +seed=18 +test=flood +timeout=200000
+
+TESTS += matcher_fine
+TEST_matcher_fine_BENCH := matcher_tb
+TEST_matcher_fine_ARGS := +seed=19 +test=fine +timeout=200000
