@@ -65,11 +65,26 @@ module nbk_channel_tb;
   logic                    timeout_event;
   logic                    late_done_event;
   logic                    run_saturated_event;
+  wire  [NBK_CLK_PHASE_W-1:0] clk_phase;
+  logic                    edge_fine = 1'b0;
+  logic [  NBK_FINE_W-1:0] cross_q = '0;
+  logic                    cross_fine = 1'b0;
+  logic                    force_fine = 1'b0;
+  logic                    inject_fine = 1'b0;
+  logic [  NBK_FINE_W-1:0] inject_q = '0;
+  logic [  NBK_FINE_W-1:0] edge_q;
+  logic                    fine_event;
+  logic [  NBK_FINE_W-1:0] fine_event_q;
+
+  nbk_dll_model #(.PERIOD_PS(CLOCK_PS)) dll (
+      .clk      (clk),
+      .clk_phase(clk_phase)
+  );
 
   nbk_channel dut (
       .clk                (clk),
       .rst                (rst),
-      .clk_phase          (3'b000),
+      .clk_phase          (clk_phase),
       .disc               (disc),
       .adc_start          (adc_start),
       .adc_done           (adc_done),
@@ -85,24 +100,24 @@ module nbk_channel_tb;
       .horizon            (horizon),
       .edge_time          (edge_time),
       .edge_epoch         (edge_epoch),
-      .edge_fine          (1'b0),
+      .edge_fine          (edge_fine),
       .cross_fire         (cross_fire),
       .cross_time         (cross_time),
       .cross_epoch        (cross_epoch),
-      .cross_q            (2'd0),
-      .cross_fine         (1'b0),
+      .cross_q            (cross_q),
+      .cross_fine         (cross_fine),
       .force_fire         (force_fire),
       .force_time         (force_time),
       .force_epoch        (force_epoch),
-      .force_fine         (1'b0),
+      .force_fine         (force_fine),
       .inject_fire        (inject_fire),
       .inject_time        (inject_time),
       .inject_epoch       (inject_epoch),
-      .inject_fine        (1'b0),
+      .inject_fine        (inject_fine),
       .inject_code        (inject_code),
-      .inject_q           (2'd0),
+      .inject_q           (inject_q),
       .edge_seen          (edge_seen),
-      .edge_q             (),
+      .edge_q             (edge_q),
       .m_head_valid       (m_head_valid),
       .m_head_ready       (m_head_ready),
       .m_head_data        (m_head_data),
@@ -111,8 +126,8 @@ module nbk_channel_tb;
       .timeout_event      (timeout_event),
       .late_done_event    (late_done_event),
       .run_saturated_event(run_saturated_event),
-      .fine_event         (),
-      .fine_event_q       ()
+      .fine_event         (fine_event),
+      .fine_event_q       (fine_event_q)
   );
 
   nbk_tb_watchdog #(.DEFAULT_CYCLES(3000000)) watchdog (.clk(clk));
@@ -129,6 +144,8 @@ module nbk_channel_tb;
     int count;
     int span;
     bit span_known;
+    int q;
+    bit fine;
   } entry_t;
 
   typedef struct {
@@ -143,6 +160,8 @@ module nbk_channel_tb;
     logic [7:0] codes[4];
     longint conv_start;
     int conv_timeout;
+    int q;
+    bit fine;
   } sequence_t;
 
   typedef struct {
@@ -211,6 +230,29 @@ module nbk_channel_tb;
 
   logic        [ 7:0] next_inject_code;
 
+  // Fine time: the value in force per cycle, the phase edges the DLL model
+  // made in each cycle and the instant of every discriminator edge, in ps
+  bit                 fine_test = 1'b0;
+  bit                 fine_ring                     [      16];
+  bit                 fine_now = 1'b0;
+  longint             clk_rise_ps                   [      16];
+  longint             phase_rise_ps                 [      16] [1:3];
+  longint             disc_rise_ps                  [longint];
+  int                 aim_self_q = -1;
+  int                 aim_inject_q = -1;
+  int                 coincide_per_mille = 0;
+  int                 pair_per_mille = 0;
+  int                 phase_offset_max = 0;
+  logic        [ 1:0] next_inject_q = '0;
+  logic        [ 1:0] next_cross_q = '0;
+  int                 own_q = 0;
+  bit                 own_q_valid = 1'b0;
+  typedef struct {
+    longint cycle;
+    int q;
+  } fine_expect_t;
+  fine_expect_t       fine_expected                 [       $];
+
   // Model state
 
   bit                 seq_active = 1'b0;
@@ -231,6 +273,8 @@ module nbk_channel_tb;
   logic        [31:0] inj_stamp;
   int                 inj_epoch;
   logic        [ 7:0] inj_code;
+  int                 inj_q;
+  bit                 inj_fine;
 
   longint             expected_events               [EV_KINDS] [$];
 
@@ -245,11 +289,53 @@ module nbk_channel_tb;
   int saturated_events = 0, saturated_runs = 0, unknown_spans = 0;
   int starts_at_idle = 0, ignored_edges = 0, inject_at_two = 0, inject_joined = 0;
   int priority_clashes = 0, syncs = 0, drops_beside_pop = 0, runs_closed_on_join = 0;
+  int own_q_seen[4] = '{0, 0, 0, 0};
+  int fine_starts_by_source[3] = '{0, 0, 0};
+  int coarse_hits = 0, fine_injections = 0, inject_before_larger_q = 0, coincidences = 0;
+  int coincide_later = 0, fine_events_seen = 0, cross_q_seen[4] = '{0, 0, 0, 0};
+  int fine_switches = 0;
 
   function automatic bit older_or_equal(logic [31:0] a_stamp, int a_epoch, logic [31:0] b_stamp,
                                         int b_epoch);
     if (a_epoch != b_epoch) return a_epoch < b_epoch;
     return int'(a_stamp - b_stamp) <= 0;
+  endfunction
+
+  // (stamp, q) of a sequence against the injection's
+  function automatic bit seq_not_after_injection();
+    if (seq.epoch != inj_epoch || seq.stamp != inj_stamp)
+      return older_or_equal(seq.stamp, seq.epoch, inj_stamp, inj_epoch);
+    return seq.q <= inj_q;
+  endfunction
+
+  function automatic bit fine_at(longint c);
+    return fine_ring[int'(c%16)];
+  endfunction
+
+  // q of the own edge of cycle n from the instants actually generated: sample
+  // k (phases 1, 2, 3, then phase 0 at edge n + 1) is high when disc rose
+  // before it. An edge in the time step of an instant may go either way, so
+  // the second value is returned in either_q (-1 when there is none).
+  function automatic int edge_q_of(longint n, output int either_q);
+    longint instant[4];
+    longint rise = disc_rise_ps[n];
+    int     q = 4;
+    either_q = -1;
+    for (int p = 1; p <= 3; p++) instant[p-1] = phase_rise_ps[int'(n%16)][p];
+    instant[3] = clk_rise_ps[int'((n+1)%16)];
+    for (int k = 0; k < 4; k++) begin
+      if (rise == instant[k] && q == 4) begin
+        // Taken: q is k; missed: the next high sample
+        either_q = 4;
+        for (int later = k + 1; later < 4 && either_q == 4; later++)
+        if (rise < instant[later]) either_q = later;
+        q = k;
+      end else if (rise < instant[k] && q == 4) begin
+        q = k;
+      end
+    end
+    if (either_q == 4) either_q = -1;
+    return q;
   endfunction
 
   function automatic logic [31:0] tile_at(longint c);
@@ -275,6 +361,8 @@ module nbk_channel_tb;
     entry.count      = run_count;
     entry.span_known = run_span_known;
     entry.span       = run_span_known ? int'(run_last - run_first) : 0;
+    entry.q          = 0;
+    entry.fine       = 1'b0;
     if (entry.span > RUN_SPAN_MAX) entry.span = RUN_SPAN_MAX;
     if (run_count > RUN_COUNT_MAX) entry.count = RUN_COUNT_MAX;
     if (!run_span_known) unknown_spans++;
@@ -338,16 +426,18 @@ module nbk_channel_tb;
     return 1'b1;
   endfunction
 
-  function automatic bit entries_match(logic [NBK_ENT_W-1:0] data, entry_t entry);
+  function automatic bit entries_match(logic [NBK_ENT_FINE_W-1:0] data, entry_t entry);
     if (data[NBK_ENT_RUN] !== entry.run) return 1'b0;
     if (data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO] !== entry.stamp) return 1'b0;
     if (data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO] !== 2'(entry.epoch)) return 1'b0;
+    if (data[NBK_ENT_Q_HI:NBK_ENT_Q_LO] !== 2'(entry.q)) return 1'b0;
     if (entry.run) begin
       if (data[NBK_ENT_COUNT_HI:NBK_ENT_COUNT_LO] !== NBK_RUN_COUNT_W'(entry.count)) return 1'b0;
       if (entry.span_known && data[NBK_ENT_PAYLOAD_LO+:NBK_RUN_SPAN_W] !== NBK_RUN_SPAN_W'(entry.span))
         return 1'b0;
       return 1'b1;
     end
+    if (data[NBK_ENT_FINE] !== entry.fine) return 1'b0;
     if (data[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO] !== 2'(entry.samples - 1)) return 1'b0;
     for (int index = 0; index < entry.samples; index++)
     if (data[NBK_ENT_PAYLOAD_LO+8*index+:8] !== entry.codes[index]) return 1'b0;
@@ -365,8 +455,10 @@ module nbk_channel_tb;
           entry.span_known ? "" : " (unchecked)"
       );
     return $sformatf(
-        "hit stamp %0h epoch %0d samples %0d codes %0h %0h %0h %0h",
+        "hit stamp %0h q %0d fine %0d epoch %0d samples %0d codes %0h %0h %0h %0h",
         entry.stamp,
+        entry.q,
+        entry.fine,
         entry.epoch % 4,
         entry.samples,
         entry.codes[0],
@@ -376,11 +468,13 @@ module nbk_channel_tb;
     );
   endfunction
 
-  function automatic string data_text(logic [NBK_ENT_W-1:0] data);
+  function automatic string data_text(logic [NBK_ENT_FINE_W-1:0] data);
     return $sformatf(
-        "run %0d stamp %0h epoch %0d nsamp %0d payload %0h count %0d",
+        "run %0d stamp %0h q %0d fine %0d epoch %0d nsamp %0d payload %0h count %0d",
         data[NBK_ENT_RUN],
         data[NBK_ENT_STAMP_HI:NBK_ENT_STAMP_LO],
+        data[NBK_ENT_Q_HI:NBK_ENT_Q_LO],
+        data[NBK_ENT_FINE],
         data[NBK_ENT_EPOCH_HI:NBK_ENT_EPOCH_LO],
         data[NBK_ENT_NSAMP_HI:NBK_ENT_NSAMP_LO],
         data[NBK_ENT_PAYLOAD_HI:NBK_ENT_PAYLOAD_LO],
@@ -407,10 +501,13 @@ module nbk_channel_tb;
       entry.epoch    = seq.epoch;
       entry.samples  = seq.taken;
       entry.codes    = seq.codes;
+      entry.q        = seq.q;
+      entry.fine     = seq.fine;
+      if (!seq.fine) coarse_hits++;
       samples_seen[seq.taken]++;
       hit_written  = 1'b1;
       fifo_written = complete_entry(entry, occupancy);
-    end else if (inj_pending && older_or_equal(seq.stamp, seq.epoch, inj_stamp, inj_epoch)) begin
+    end else if (inj_pending && seq_not_after_injection()) begin
       ended_older_now = 1'b1;
     end
     seq_active = 1'b0;
@@ -432,6 +529,28 @@ module nbk_channel_tb;
       void'(disc_edges.pop_front());
     end
     ended_older_now = 1'b0;
+
+    // q of the own edge, resolved by edge_q where the edge met an instant
+    own_q_valid     = 1'b0;
+    own_q           = 0;
+    if (rise && fine_at(cycle - 2)) begin
+      int either_q;
+      own_q       = edge_q_of(cycle - 2, either_q);
+      own_q_valid = 1'b1;
+      if (own_q > 3) `NBK_ERROR($sformatf("cycle %0d: testbench found no high sample", cycle));
+      if (either_q >= 0) begin
+        coincidences++;
+        if (enable && edge_q === 2'(either_q)) begin
+          own_q = either_q;
+          coincide_later++;
+        end
+      end
+      if (enable)
+        `NBK_CHECK(edge_q === 2'(own_q), $sformatf(
+                   "cycle %0d: edge_q %0d, expected %0d%s", cycle, edge_q, own_q,
+                   either_q >= 0 ? $sformatf(" or %0d", either_q) : ""));
+    end
+    if (rise) disc_rise_ps.delete(cycle - 2);
 
     // Outputs of this cycle
     expected_start  = seq_active && seq.conv_start == cycle;
@@ -505,18 +624,31 @@ module nbk_channel_tb;
             seq.stamp       = cross_time;
             seq.epoch       = epoch_at(cycle - 3);
             seq.stamp_cycle = cycle - 3;
+            seq.fine        = fine_at(cycle - 3);
+            seq.q           = seq.fine ? int'(cross_q) : 0;
           end
           SRC_SELF: begin
             seq.stamp       = edge_time;
             seq.epoch       = epoch_at(cycle - 2);
             seq.stamp_cycle = cycle - 2;
+            seq.fine        = fine_at(cycle - 2);
+            seq.q           = own_q;
+            // Code density: own-edge starts stamped with fine time
+            if (seq.fine) begin
+              fine_expected.push_back('{cycle, own_q});
+              own_q_seen[own_q]++;
+            end
           end
           default: begin
             seq.stamp       = force_time;
             seq.epoch       = epoch_at(cycle);
             seq.stamp_cycle = cycle;
+            seq.fine        = fine_at(cycle);
+            seq.q           = 0;
           end
         endcase
+        if (seq.fine) fine_starts_by_source[source]++;
+        if (seq.fine && source == SRC_CROSS) cross_q_seen[seq.q]++;
         seq.start_cycle  = cycle;
         seq.horizon      = horizon;
         seq.total        = samples + 1;
@@ -540,8 +672,13 @@ module nbk_channel_tb;
 
     // Injection
     if (inj_pending && cycle >= inj_cycle + 2 && !hit_written && !ended_older_now) begin
-      bit blocked = seq_active && older_or_equal(seq.stamp, seq.epoch, inj_stamp, inj_epoch);
+      bit blocked = seq_active && seq_not_after_injection();
       if (cycle == inj_cycle + 2 && !seq_active) blocked = 1'b1;
+      // A sequence that starts in the second cycle from its own edge in the
+      // injection cycle found the channel idle, so it is not a running one
+      if (cycle == inj_cycle + 2 && seq_active && seq.start_cycle == cycle &&
+          seq.stamp_cycle == inj_cycle)
+        blocked = 1'b1;
       if (!blocked) begin
         entry_t entry;
         entry.run      = 1'b0;
@@ -550,6 +687,11 @@ module nbk_channel_tb;
         entry.epoch    = inj_epoch;
         entry.samples  = 1;
         entry.codes    = '{inj_code, 8'h00, 8'h00, 8'h00};
+        entry.q        = inj_q;
+        entry.fine     = inj_fine;
+        if (inj_fine) fine_injections++;
+        if (seq_active && seq.stamp == inj_stamp && seq.epoch == inj_epoch && seq.q > inj_q)
+          inject_before_larger_q++;
         if (cycle == inj_cycle + 2) inject_at_two++;
         if (run_open || occupancy >= FIFO_DEPTH) inject_joined++;
         fifo_written = complete_entry(entry, occupancy);
@@ -563,6 +705,8 @@ module nbk_channel_tb;
       inj_stamp   = tile_at(cycle);
       inj_epoch   = epoch_at(cycle);
       inj_code    = next_inject_code;
+      inj_fine    = fine_at(cycle);
+      inj_q       = inj_fine ? int'(next_inject_q) : 0;
     end
 
     // Drop run written once two entries are free
@@ -606,6 +750,24 @@ module nbk_channel_tb;
       end
     end
     if (run_saturated_event === 1'b1) saturated_events++;
+
+    if (fine_event === 1'b1) begin
+      fine_events_seen++;
+      if (fine_expected.size() > 0 && fine_expected[0].cycle <= cycle) begin
+        fine_expect_t item = fine_expected.pop_front();
+        `NBK_CHECK_EQ(fine_event_q, 2'(item.q), $sformatf(
+                      "cycle %0d: fine_event_q of the start in cycle %0d", cycle, item.cycle));
+      end else begin
+        `NBK_ERROR($sformatf("cycle %0d: unexpected fine_event (q %0d)", cycle, fine_event_q));
+      end
+    end else if (fine_event !== 1'b0) begin
+      `NBK_ERROR($sformatf("cycle %0d: fine_event is %b", cycle, fine_event));
+    end
+    if (fine_expected.size() > 0 && fine_expected[0].cycle < cycle - EVENT_LAG) begin
+      `NBK_ERROR($sformatf(
+                 "cycle %0d: fine_event of cycle %0d missing", cycle, fine_expected[0].cycle));
+      void'(fine_expected.pop_front());
+    end
   endfunction
 
   // Aimed triggers around the end of a hold-off
@@ -632,6 +794,19 @@ module nbk_channel_tb;
         else if ($urandom_range(1) == 1) aim_cross = inject_at + 3;
       end
     end
+    // Injection and own edge in the same cycle, the edge in a chosen bin and
+    // the injection's q mostly below it
+    if (fine_test && inject_enable && !inj_pending && $urandom_range(999) < pair_per_mille) begin
+      longint at = idle_from - 2 + longint'($urandom_range(2));
+      if (at >= cycle + 2) begin
+        aim_inject   = at;
+        aim_self     = at + 2;
+        aim_self_q   = $urandom_range(3, 1);
+        aim_inject_q = $urandom_range(3) == 0 ? $urandom_range(3) : $urandom_range(aim_self_q - 1);
+        if (aim_cross >= at - 1 && aim_cross <= at + 1) aim_cross = -1;
+        if (aim_force >= at - 1 && aim_force <= at + 1) aim_force = -1;
+      end
+    end
   endfunction
 
   // Front-end and trigger drivers, deciding the inputs of the next cycle
@@ -654,7 +829,8 @@ module nbk_channel_tb;
     return 1'b1;
   endfunction
 
-  task automatic start_disc_pulse();
+  task automatic start_disc_pulse(bit aimed = 1'b0);
+    longint edge_cycle = cycle + 1;
     real now_ns = $realtime;
     real next_edge_ns = now_ns + CLOCK_NS / 2;
     real earliest_ns = disc_fall_ns + 2 * CLOCK_NS + EDGE_MARGIN_PS / 1000.0;
@@ -662,6 +838,18 @@ module nbk_channel_tb;
     real high_ns;
     if (disc_high) return;
     offset_ns = EDGE_MARGIN_PS / 1000.0 + $urandom_range(CLOCK_PS - 2 * EDGE_MARGIN_PS) / 1000.0;
+    if (fine_test) begin
+      int instant[5];
+      instant[0] = EDGE_MARGIN_PS;
+      for (int p = 1; p <= 3; p++) instant[p] = int'(dll.edge_delay(p));
+      instant[4] = CLOCK_PS - EDGE_MARGIN_PS;
+      if (aimed && aim_self_q >= 0) begin
+        offset_ns  = $urandom_range(instant[aim_self_q+1] - 1, instant[aim_self_q] + 1) / 1000.0;
+        aim_self_q = -1;
+      end else if ($urandom_range(999) < coincide_per_mille) begin
+        offset_ns = (instant[$urandom_range(3, 1)] + $urandom_range(2) - 1) / 1000.0;
+      end
+    end
     if (next_edge_ns + offset_ns < earliest_ns) begin
       offset_ns = earliest_ns - next_edge_ns;
       if (offset_ns > CLOCK_NS - EDGE_MARGIN_PS / 1000.0) return;
@@ -674,6 +862,7 @@ module nbk_channel_tb;
     fork
       begin
         #(CLOCK_NS / 2 + offset_ns) disc = 1'b1;
+        disc_rise_ps[edge_cycle] = longint'($realtime * 1000.0 + 0.5);
         #(high_ns) disc = 1'b0;
         disc_fall_ns = $realtime;
         disc_high    = 1'b0;
@@ -711,6 +900,10 @@ module nbk_channel_tb;
       next_tile       = $urandom;
       next_epoch      = epoch_now + 1;
       syncs++;
+      if (fine_test && $urandom_range(2) == 0) begin
+        fine_now = !fine_now;
+        fine_switches++;
+      end
       if (trace) $display("cycle %0d: sync to %0h in the next cycle", cycle, next_tile);
     end else begin
       next_tile  = tile_at(cycle) + 1;
@@ -718,11 +911,12 @@ module nbk_channel_tb;
     end
     tile_ring[int'(next%16)]  = next_tile;
     epoch_ring[int'(next%16)] = next_epoch;
+    fine_ring[int'(next%16)]  = fine_now;
     epoch_now                 = next_epoch;
 
     // Discriminator
     if (stimulus_on && (aim_self == next + 2 || $urandom_range(999) < self_per_mille))
-      start_disc_pulse();
+      start_disc_pulse(aim_self == next + 2);
 
     next_inject_fire = 1'b0;
     if (stimulus_on && !inj_pending && !inject_fire && next - last_inject_cycle > 4 &&
@@ -734,6 +928,11 @@ module nbk_channel_tb;
       next_inject_fire  = 1'b1;
       next_inject_code  = 8'($urandom);
       last_inject_cycle = next;
+      if (fine_test) begin
+        next_inject_q = (aim_inject == next && aim_inject_q >= 0) ? 2'(aim_inject_q) : 2'($urandom);
+        if (!fine_at(next)) next_inject_q = 2'd0;
+        aim_inject_q = -1;
+      end
       if (!inject_anywhere) hush_until = next + 1;
     end
 
@@ -741,6 +940,13 @@ module nbk_channel_tb;
     // this channel's own edge when its self source is off
     next_cross_fire = stimulus_on && next > hush_until &&
         (aim_cross == next || $urandom_range(999) < other_per_mille);
+    // The fan-out carries the smallest q of the edges in the window
+    next_cross_q = 2'd0;
+    if (fine_test && fine_at(cycle - 2)) begin
+      int q = next_cross_fire ? $urandom_range(3) : 3;
+      if (edge_seen === 1'b1 && !src_self && own_q < q) q = own_q;
+      next_cross_q = 2'(q);
+    end
     if (edge_seen === 1'b1 && !src_self) next_cross_fire = 1'b1;
 
     next_force_fire = 1'b0;
@@ -798,6 +1004,10 @@ module nbk_channel_tb;
     edge_epoch    <= 2'(epoch_at(cycle - 1));
     cross_time    <= tile_at(cycle - 2);
     cross_epoch   <= 2'(epoch_at(cycle - 2));
+    edge_fine     <= fine_at(cycle - 1);
+    cross_fine    <= fine_at(cycle - 2);
+    cross_q       <= next_cross_q;
+    force_fine    <= fine_now;
     force_time    <= next_tile;
     force_epoch   <= 2'(next_epoch);
     cross_fire    <= running && next_cross_fire;
@@ -819,7 +1029,20 @@ module nbk_channel_tb;
       inject_time  <= force_time;
       inject_epoch <= force_epoch;
       inject_code  <= next_inject_code;
+      inject_fine  <= force_fine;
+      inject_q     <= next_inject_q;
     end
+  end
+
+  // Instants of the clock and phase edges of each cycle
+  always @(posedge clk) begin
+    clk_rise_ps[int'((cycle+1)%16)] = longint'($realtime * 1000.0 + 0.5);
+    for (int p = 1; p <= 3; p++) phase_rise_ps[int'((cycle+1)%16)][p] = -1;
+  end
+
+  for (genvar p = 1; p <= 3; p++) begin : g_phase_rise
+    always @(posedge clk_phase[p-1])
+      phase_rise_ps[int'(cycle%16)][p] = longint'($realtime * 1000.0 + 0.5);
   end
 
   always @(negedge clk) begin
@@ -859,6 +1082,9 @@ module nbk_channel_tb;
 
   task automatic configure_phase(int phase);
     configure_sources(phase);
+    if (fine_test)
+      for (int p = 1; p <= 3; p++)
+        dll.set_offset(p, $urandom_range(2 * phase_offset_max) - phase_offset_max);
     next_horizon = 16'(pick_horizon());
   endtask
 
@@ -886,6 +1112,11 @@ module nbk_channel_tb;
       next_inject_enable = 1'b1;
       next_src_cross     = 1'b1;
       next_enable        = $urandom_range(9) != 0;
+    end
+    if (test_name == "fine") begin
+      next_enable        = $urandom_range(9) != 0;
+      next_src_self      = $urandom_range(4) != 0;
+      next_inject_enable = $urandom_range(3) != 0;
     end
     if (test_name == "samples") begin
       next_enable  = 1'b1;
@@ -1030,6 +1261,20 @@ module nbk_channel_tb;
         adc_never_per_mille = 5;
         adc_late_per_mille  = 10;
       end
+      "fine": begin
+        fine_test            = 1'b1;
+        fine_now             = 1'b1;
+        target_entries       = 2500;
+        sync_per_mille       = 3;
+        aim_per_mille        = 400;
+        aim_inject_per_mille = 200;
+        pair_per_mille       = 400;
+        inject_per_mille     = 5;
+        force_spacing        = 2;
+        force_per_mille      = 10;
+        coincide_per_mille   = 150;
+        phase_offset_max     = 600;
+      end
       default: `NBK_ERROR($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -1050,6 +1295,7 @@ module nbk_channel_tb;
                saturated_events,
                saturated_runs,
                unknown_spans));
+    `NBK_CHECK_EQ(fine_expected.size(), 0, "fine events left");
     require(hits_out >= target_entries / 2, "enough hits");
     case (test_name)
       "random": begin
@@ -1095,6 +1341,19 @@ module nbk_channel_tb;
         for (int count = 1; count <= 4; count++)
         require(samples_seen[count] > 100, $sformatf("hits of %0d samples", count));
       end
+      "fine": begin
+        for (int q = 0; q < 4; q++) begin
+          require(own_q_seen[q] > 20, $sformatf("own edges with q %0d", q));
+          require(cross_q_seen[q] > 0, $sformatf("cross starts with q %0d", q));
+        end
+        require(fine_starts_by_source[SRC_CROSS] > 20 && fine_starts_by_source[SRC_PERIODIC] > 20,
+                "cross and periodic starts with fine time");
+        require(fine_injections > 20, "injections with fine time");
+        require(inject_before_larger_q > 0, "an injection written ahead of its stamp's larger q");
+        require(coincidences > 10, "edges on a sampling instant");
+        require(coarse_hits > 50 && fine_switches > 1, "hits stamped without fine time");
+        require(fine_events_seen > 20, "fine events");
+      end
       default: ;
     endcase
   endtask
@@ -1110,6 +1369,7 @@ module nbk_channel_tb;
     for (int index = 0; index < 16; index++) begin
       tile_ring[index]  = 32'hFFFF_F000 + 32'($urandom_range(4000)) + index;
       epoch_ring[index] = 0;
+      fine_ring[index]  = fine_now;
     end
     for (int index = 1; index < 16; index++) tile_ring[index] = tile_ring[0] + index;
 
@@ -1150,6 +1410,13 @@ module nbk_channel_tb;
     $display(
         "channel %s: drops at a full FIFO with a pop in the same cycle %0d, runs written as a hit joined %0d",
         test_name, drops_beside_pop, runs_closed_on_join);
+    $display(
+        "channel %s: own q 0-3 %0d %0d %0d %0d, cross q 0-3 %0d %0d %0d %0d, fine starts self %0d cross %0d periodic %0d, fine injections %0d (%0d ahead of a larger q), coincidences %0d (%0d later), coarse hits %0d, fine switches %0d, fine events %0d",
+        test_name, own_q_seen[0], own_q_seen[1], own_q_seen[2], own_q_seen[3], cross_q_seen[0],
+        cross_q_seen[1], cross_q_seen[2], cross_q_seen[3], fine_starts_by_source[SRC_SELF],
+        fine_starts_by_source[SRC_CROSS], fine_starts_by_source[SRC_PERIODIC], fine_injections,
+        inject_before_larger_q, coincidences, coincide_later, coarse_hits, fine_switches,
+        fine_events_seen);
     `NBK_FINISH;
   end
 

@@ -41,3 +41,7 @@ TEST_channel_inject_ARGS := +seed=38 +test=inject +timeout=1500000
 TESTS += channel_samples
 TEST_channel_samples_BENCH := channel_tb
 TEST_channel_samples_ARGS := +seed=39 +test=samples +timeout=1500000
+
+TESTS += channel_fine
+TEST_channel_fine_BENCH := channel_tb
+TEST_channel_fine_ARGS := +seed=40 +test=fine +timeout=1500000
