@@ -622,3 +622,74 @@ and how often it missed it, and the cycles in which q differs from what
 ideal phases would give. A mismatch is reported with the cycle, the phase
 instants and the ``disc`` changes of the window, the samples, the expected
 pairs and the pair seen.
+
+Fine time in the channel, merge and matcher benches
+---------------------------------------------------
+
+The unit benches of the channel controller, the merge and the matcher each
+have one fine-time test. Their reference models are written from the
+specification, so every expected q, order and packet kind comes from its
+rules and never from the RTL. The older tests of these benches run as
+before with fine time off, and now also check that q and the fine bit stay
+0 in every entry and record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and what it checks
+   * - ``merge_fine``
+     - The channel models write heads with the fine bit and a random q, and
+       the hits of one stamp on one channel in q order. Twelve times every
+       channel gets a hit on the same stamp, and 16 times a channel with
+       three older entries 8 cycles apart gets two hits of one stamp, the
+       first with q > 0 into the last free entry and the second into a new
+       drop run, which is the specification's exception. Two syncs switch
+       the hits to the format without fine time and back, and the second
+       lands 1,000 ticks before a time marker that meets fine hits on the
+       stamps around it. Every record must be its channel's next one, with
+       q and the fine bit in bits 11:9 of a hit record. The order must be
+       (epoch, stamp, q, channel) over all 64 channels, where the older
+       tests check the channel order of equal stamps within a group of
+       eight only. A run takes q 0 and leaves right after the entry ahead
+       of it.
+   * - ``matcher_fine``
+     - Hit records of one to four samples, 70% with the fine bit and a
+       random q and the rest without, in triggered, combined and streaming
+       readout with random triggers and channel runs. Only sample 0 of a
+       tagged fine hit may leave tagged. Its later samples leave untagged
+       with their sample index and bits 11:8 of the body at 0, while a
+       tagged hit without fine time is tagged on every sample. Every hit
+       event must carry the record's fine bit on ``m_evt_fine`` and its q
+       on ``m_evt_q``, and a summary must count hits, not packets.
+   * - ``channel_fine``
+     - The phases come from the DLL model, each moved by a random offset of
+       up to 600 ps at every configuration change of the test. The bench
+       records every rising edge of ``clk`` and of each phase, and the
+       instant of every discriminator edge, and takes the expected q of an
+       own edge from those instants. An edge in the same time step as a
+       phase 1 to 3 instant may give either neighbouring q, and the value
+       on ``edge_q`` in the cycle of ``edge_seen`` decides which one the
+       entry, the fan-out and ``fine_event_q`` must then carry. Of the edges
+       not aimed at a bin, 15% are aimed at such an instant or 1 ps beside
+       it. Half of all edges are driven with a nonblocking write, so that
+       both outcomes occur.
+       Fine time in force switches at a third of the syncs. A cross
+       trigger carries a random q for another channel's edge, or the
+       smaller of that and the channel's own q when its own edge fans out.
+       A periodic hit must have q 0. An injection carries a random
+       ``INJ_CODE.fine`` (0 without fine time) and waits by (stamp, q).
+       Aimed pairs put an injection and an own edge of a chosen q in the
+       same cycle, which covers the specification's example of an
+       injection with fine time 1 and an edge at 2/4. ``fine_event`` must
+       pulse once, with the hit's q, for every self-started hit stamped
+       with fine time, at most 2 cycles after the start.
+
+The channel bench drives the fine-time inputs as the channel array would:
+``edge_fine`` and ``cross_fine`` with the value in force in the cycle of
+their stamps, ``force_fine`` with the firing cycle's, and ``inject_fine``
+and ``inject_q`` held with the injection's stamp. The bench runs at a clock
+period of 16 ns and keeps discriminator edges 400 ps away from every
+``clk`` edge, so the coincidence pair ``t(n) + 3/4`` and ``t(n + 1) + 0/4``
+is left to the sampler bench.

@@ -293,7 +293,7 @@ module nbk_channel_tb;
   int fine_starts_by_source[3] = '{0, 0, 0};
   int coarse_hits = 0, fine_injections = 0, inject_before_larger_q = 0, coincidences = 0;
   int coincide_later = 0, fine_events_seen = 0, cross_q_seen[4] = '{0, 0, 0, 0};
-  int fine_switches = 0;
+  int fine_switches = 0, spec_example_cases = 0;
 
   function automatic bit older_or_equal(logic [31:0] a_stamp, int a_epoch, logic [31:0] b_stamp,
                                         int b_epoch);
@@ -690,8 +690,14 @@ module nbk_channel_tb;
         entry.q        = inj_q;
         entry.fine     = inj_fine;
         if (inj_fine) fine_injections++;
-        if (seq_active && seq.stamp == inj_stamp && seq.epoch == inj_epoch && seq.q > inj_q)
+        if (seq_active && seq.stamp == inj_stamp && seq.epoch == inj_epoch && seq.q > inj_q) begin
           inject_before_larger_q++;
+          // The specification's example: injection q 1, own edge q 2 starting
+          // the sequence in the second cycle, the entry written in the third
+          if (inj_q == 1 && seq.q == 2 && seq.source == SRC_SELF &&
+              seq.start_cycle == inj_cycle + 2 && cycle == inj_cycle + 3)
+            spec_example_cases++;
+        end
         if (cycle == inj_cycle + 2) inject_at_two++;
         if (run_open || occupancy >= FIFO_DEPTH) inject_joined++;
         fifo_written = complete_entry(entry, occupancy);
@@ -831,6 +837,7 @@ module nbk_channel_tb;
 
   task automatic start_disc_pulse(bit aimed = 1'b0);
     longint edge_cycle = cycle + 1;
+    bit     late_write = 1'b0;
     real now_ns = $realtime;
     real next_edge_ns = now_ns + CLOCK_NS / 2;
     real earliest_ns = disc_fall_ns + 2 * CLOCK_NS + EDGE_MARGIN_PS / 1000.0;
@@ -840,6 +847,9 @@ module nbk_channel_tb;
     offset_ns = EDGE_MARGIN_PS / 1000.0 + $urandom_range(CLOCK_PS - 2 * EDGE_MARGIN_PS) / 1000.0;
     if (fine_test) begin
       int instant[5];
+      // A nonblocking write loses the race with a sampling flop in the same
+      // time step and a blocking one wins it, so half the pulses use each
+      late_write = $urandom_range(1);
       instant[0] = EDGE_MARGIN_PS;
       for (int p = 1; p <= 3; p++) instant[p] = int'(dll.edge_delay(p));
       instant[4] = CLOCK_PS - EDGE_MARGIN_PS;
@@ -861,7 +871,9 @@ module nbk_channel_tb;
     last_edge_cycle = cycle + 1;
     fork
       begin
-        #(CLOCK_NS / 2 + offset_ns) disc = 1'b1;
+        #(CLOCK_NS / 2 + offset_ns);
+        if (late_write) disc <= 1'b1;
+        else disc = 1'b1;
         disc_rise_ps[edge_cycle] = longint'($realtime * 1000.0 + 0.5);
         #(high_ns) disc = 1'b0;
         disc_fall_ns = $realtime;
@@ -1350,7 +1362,10 @@ module nbk_channel_tb;
                 "cross and periodic starts with fine time");
         require(fine_injections > 20, "injections with fine time");
         require(inject_before_larger_q > 0, "an injection written ahead of its stamp's larger q");
+        require(spec_example_cases > 0, "the injection example of the specification");
         require(coincidences > 10, "edges on a sampling instant");
+        require(coincide_later > 0 && coincide_later < coincidences,
+                "both outcomes of an edge on a sampling instant");
         require(coarse_hits > 50 && fine_switches > 1, "hits stamped without fine time");
         require(fine_events_seen > 20, "fine events");
       end
@@ -1411,11 +1426,11 @@ module nbk_channel_tb;
         "channel %s: drops at a full FIFO with a pop in the same cycle %0d, runs written as a hit joined %0d",
         test_name, drops_beside_pop, runs_closed_on_join);
     $display(
-        "channel %s: own q 0-3 %0d %0d %0d %0d, cross q 0-3 %0d %0d %0d %0d, fine starts self %0d cross %0d periodic %0d, fine injections %0d (%0d ahead of a larger q), coincidences %0d (%0d later), coarse hits %0d, fine switches %0d, fine events %0d",
+        "channel %s: own q 0-3 %0d %0d %0d %0d, cross q 0-3 %0d %0d %0d %0d, fine starts self %0d cross %0d periodic %0d, fine injections %0d (%0d ahead of a larger q, %0d as in the example), coincidences %0d (%0d later), coarse hits %0d, fine switches %0d, fine events %0d",
         test_name, own_q_seen[0], own_q_seen[1], own_q_seen[2], own_q_seen[3], cross_q_seen[0],
         cross_q_seen[1], cross_q_seen[2], cross_q_seen[3], fine_starts_by_source[SRC_SELF],
         fine_starts_by_source[SRC_CROSS], fine_starts_by_source[SRC_PERIODIC], fine_injections,
-        inject_before_larger_q, coincidences, coincide_later, coarse_hits, fine_switches,
+        inject_before_larger_q, spec_example_cases, coincidences, coincide_later, coarse_hits, fine_switches,
         fine_events_seen);
     `NBK_FINISH;
   end
