@@ -16,24 +16,24 @@ module nbk_merge_tb;
   logic rst = 1'b1;
   always #5 clk = ~clk;
 
-  logic [          CHANNELS-1:0] head_valid = '0;
-  logic [          CHANNELS-1:0] head_ready;
-  logic [    CHANNELS*ENT_W-1:0] head_data = '0;
-  logic [                  31:0] now = '0;
-  logic [                   1:0] epoch = '0;
-  logic [                  15:0] horizon = 16'(NBK_RST_HORIZON);
-  logic                          sync_load = 1'b0;
-  logic                          tmark_valid = 1'b0;
-  logic [                  31:0] tmark_stamp = '0;
-  logic [                   1:0] tmark_epoch = '0;
-  logic                          smark_valid = 1'b0;
-  logic [                  31:0] smark_delta = '0;
-  logic [                   6:0] smark_seq = '0;
-  logic [                   1:0] smark_epoch = '0;
-  logic                          rec_valid;
-  logic [                  63:0] rec_data;
-  logic [                  31:0] low_water;
-  logic [                   1:0] low_water_epoch;
+  logic [      CHANNELS-1:0] head_valid = '0;
+  logic [      CHANNELS-1:0] head_ready;
+  logic [CHANNELS*ENT_W-1:0] head_data = '0;
+  logic [              31:0] now = '0;
+  logic [               1:0] epoch = '0;
+  logic [              15:0] horizon = 16'(NBK_RST_HORIZON);
+  logic                      sync_load = 1'b0;
+  logic                      tmark_valid = 1'b0;
+  logic [              31:0] tmark_stamp = '0;
+  logic [               1:0] tmark_epoch = '0;
+  logic                      smark_valid = 1'b0;
+  logic [              31:0] smark_delta = '0;
+  logic [               6:0] smark_seq = '0;
+  logic [               1:0] smark_epoch = '0;
+  logic                      rec_valid;
+  logic [              63:0] rec_data;
+  logic [              31:0] low_water;
+  logic [               1:0] low_water_epoch;
 
   nbk_merge dut (
       .clk            (clk),
@@ -128,7 +128,7 @@ module nbk_merge_tb;
   int records_out = 0, hits_in = 0, runs_in = 0, drops_in = 0, equal_ties = 0;
   int markers_out = 0;
   int fine_ties = 0, runs_behind_larger_q = 0, fine_records = 0, cross_group_ties = 0;
-  int q_seen[4] = '{0, 0, 0, 0};
+  int q_seen           [4] = '{0, 0, 0, 0};
   int stall_cycles = 0;
   longint first_out = -1, last_out = -1;
 
@@ -193,7 +193,7 @@ module nbk_merge_tb;
   function automatic void start_hit(int channel, int samples, int done_after, int q = -1);
     entry_t item;
     longint deadline = cycle + int'(horizon) - 1;
-    item.data                                        = '0;
+    item.data = '0;
     if (fine_on) begin
       if (q < 0) q = $urandom_range(3);
       // A channel writes the hits of one stamp in q order
@@ -283,8 +283,11 @@ module nbk_merge_tb;
       end
     end
     if (run[channel].open && NBK_CHANNEL_FIFO_DEPTH - fifo[channel].size() >= 2) begin
-      if (expect_q[channel].size() > 0 && entry_stamp(expect_q[channel][$]) == run[channel].first &&
-          entry_q(expect_q[channel][$]) > 0)
+      if (fifo[channel].size() > 0 && entry_stamp(
+              fifo[channel][$]
+          ) == run[channel].first && entry_q(
+              fifo[channel][$]
+          ) > 0)
         runs_behind_larger_q++;
       write_run(channel);
     end
@@ -292,7 +295,7 @@ module nbk_merge_tb;
 
   // Oldest thing each channel can still deliver
   function automatic bit channel_oldest(int channel, output int e, output logic [31:0] stamp,
-                                       output int q);
+                                        output int q);
     q = 0;
     if (expect_q[channel].size() > 0) begin
       e     = expect_q[channel][0].epoch;
@@ -358,7 +361,7 @@ module nbk_merge_tb;
       end
       `NBK_CHECK_EQ(record, sync_markers[0].record, "sync marker");
       for (int c = 0; c < channel_count; c++) begin
-        int          ce, cq;
+        int ce, cq;
         logic [31:0] cs;
         if (channel_oldest(c, ce, cs, cq))
           `NBK_CHECK(
@@ -387,7 +390,7 @@ module nbk_merge_tb;
       `NBK_CHECK_EQ(record, time_markers[0].record, "time marker");
       // Marker wins ties: no record of its stamp or older may remain
       for (int c = 0; c < channel_count; c++) begin
-        int          ce, cq;
+        int ce, cq;
         logic [31:0] cs;
         if (channel_oldest(c, ce, cs, cq))
           `NBK_CHECK(compare_key(ce, cs, e, stamp) >= 0, $sformatf(
@@ -433,7 +436,7 @@ module nbk_merge_tb;
       q_seen[q]++;
     end
     for (int c = 0; c < channel_count; c++) begin
-      int          ce, cq;
+      int ce, cq;
       logic [31:0] cs;
       if (c != channel && channel_oldest(c, ce, cs, cq)) begin
         int order = compare_key(ce, cs, e, stamp);
@@ -465,8 +468,7 @@ module nbk_merge_tb;
                        stamp,
                        q,
                        channel,
-                       c
-                       ));
+                       c));
         end
       end
     end
@@ -537,7 +539,7 @@ module nbk_merge_tb;
           passed = 1'b0;
         end
         for (int c = 0; c < channel_count; c++) begin
-          int          ce, cq;
+          int ce, cq;
           logic [31:0] cs;
           if (channel_oldest(c, ce, cs, cq) && compare_key(e, low_water, ce, cs) > 0) begin
             `NBK_ERROR($sformatf(
@@ -629,11 +631,11 @@ module nbk_merge_tb;
 
   task automatic drive_heads();
     logic [CHANNELS*ENT_W-1:0] data = head_data;
-    logic [          CHANNELS-1:0] valid = '0;
+    logic [      CHANNELS-1:0] valid = '0;
     for (int c = 0; c < channel_count; c++) begin
       channel_cycle(c);
       if (fifo[c].size() > 0) begin
-        valid[c]                     = 1'b1;
+        valid[c]             = 1'b1;
         data[ENT_W*c+:ENT_W] = fifo[c][0].data;
       end else begin
         data[ENT_W*c+:ENT_W] = {ENT_W{1'bx}};
@@ -819,8 +821,8 @@ module nbk_merge_tb;
     channel_free[channel] = cycle + 64;
     // Other channels on the same stamp with every q
     for (int c = 0; c < channel_count; c++)
-    if (c != channel && $urandom_range(3) == 0)
-      start_hit(c, random_samples(), 1 + $urandom_range(int'(horizon) - 2));
+      if (c != channel && $urandom_range(3) == 0)
+        start_hit(c, random_samples(), 1 + $urandom_range(int'(horizon) - 2));
   endtask
 
   task automatic test_fine();
@@ -871,9 +873,10 @@ module nbk_merge_tb;
     end
     finish_run();
 
-    $display("%s: fine records by q %0d %0d %0d %0d, %0d ties decided by q, %0d ties across groups, %0d runs behind a larger q",
-             test_name, q_seen[0], q_seen[1], q_seen[2], q_seen[3], fine_ties, cross_group_ties,
-             runs_behind_larger_q);
+    $display(
+        "%s: fine records by q %0d %0d %0d %0d, %0d ties decided by q, %0d ties across groups, %0d runs behind a larger q",
+        test_name, q_seen[0], q_seen[1], q_seen[2], q_seen[3], fine_ties, cross_group_ties,
+        runs_behind_larger_q);
     foreach (q_seen[q]) `NBK_CHECK(q_seen[q] > 0, $sformatf("fine records with q %0d", q));
     `NBK_CHECK(fine_ties > 0, "equal stamps decided by q");
     `NBK_CHECK(cross_group_ties > 0, "equal stamps and q across groups");
