@@ -693,3 +693,11 @@ and ``inject_q`` held with the injection's stamp. The bench runs at a clock
 period of 16 ns and keeps discriminator edges 400 ps away from every
 ``clk`` edge, so the coincidence pair ``t(n) + 3/4`` and ``t(n + 1) + 0/4``
 is left to the sampler bench.
+
+Each of the three tests was also run on a copy of the RTL with one deliberate
+test bug, and each failed by its own checks before a bound checker stopped
+the run: ``merge_fine`` with q left out of one side of a two-input compare
+of the merge, ``matcher_fine`` with every sample of a tagged fine hit
+tagged, and ``channel_fine`` once with an injection written ahead of every
+sequence of its stamp and once with ``fine_event`` raised for cross starts
+too.
