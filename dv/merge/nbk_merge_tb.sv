@@ -614,6 +614,9 @@ module nbk_merge_tb;
     if (!on) return;
     for (int c = 0; c < channel_count; c++) begin
       if (cycle < channel_free[c]) continue;
+      // The fine test makes its drop runs on purpose only. A random run can
+      // meet its deadline late behind a burst, which no channel may do.
+      if (full_order && staged[c].size() + fifo[c].size() + int'(run[c].open) >= 2) continue;
       if ($urandom_range(999) < hit_per_mille)
         start_hit(c, random_samples(), $urandom_range(int'(horizon) - 1, 1));
     end
@@ -866,7 +869,7 @@ module nbk_merge_tb;
     all_channels(random_samples(), 2);
     step(1'b1);
     for (int c = 1; c < channel_count; c += 2) start_hit(c, 1, 2);
-    repeat (400) step(1'b1);
+    repeat (2 * int'(horizon) + 700) step(1'b1);
     for (int k = 0; k < 4; k++) begin
       run_behind_larger_q();
       repeat (300) step(1'b1);
