@@ -645,7 +645,8 @@ before with fine time off, and now also check that q and the fine bit stay
        channel gets a hit on the same stamp, and 16 times a channel with
        three older entries 8 cycles apart gets two hits of one stamp, the
        first with q > 0 into the last free entry and the second into a new
-       drop run, which is the specification's exception. Two syncs switch
+       drop run, which is the specification's exception. Random hits never
+       fill a FIFO in this test, so these are its only drop runs. Two syncs switch
        the hits to the format without fine time and back, and the second
        lands 1,000 ticks before a time marker that meets fine hits on the
        stamps around it. Every record must be its channel's next one, with
