@@ -455,6 +455,13 @@ test or a weakness, with its reason.
   held at the cut and, when it was XOFF, require the marker to be the only
   packet on the old line after the cut. The monitor fails the test when the
   state changed within two characters of the cut instead of guessing.
+- Reading the matcher found nothing that keeps a late, busy or missed
+  summary from leaving between two samples of one multi-sample hit, while
+  the specification says that the packets of a hit leave consecutively in
+  the chip's output (Hit packet). No release test checks that order, and
+  the case was not simulated on the release RTL. A fine-time tile test on
+  a development branch saw continuation samples separated from their first
+  sample, which is why it was looked at.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
   one port to be forwarded on, which is all the 2 x 2 loop has. The
   specification does not say how a command over the hop limit with no port
