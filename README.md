@@ -459,9 +459,7 @@ test or a weakness, with its reason.
   summary from leaving between two samples of one multi-sample hit, while
   the specification says that the packets of a hit leave consecutively in
   the chip's output (Hit packet). No release test checks that order, and
-  the case was not simulated on the release RTL. A fine-time tile test on
-  a development branch saw continuation samples separated from their first
-  sample, which is why it was looked at.
+  the case was not simulated on the release RTL.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
   one port to be forwarded on, which is all the 2 x 2 loop has. The
   specification does not say how a command over the hop limit with no port
