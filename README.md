@@ -130,7 +130,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes on the release RTL; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, simulation 144 s | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns (slow / fast and fast / slow) | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
-| layout of the link receiver (4,887 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.504 / +1.776 ns, hold +0.124 / +0.357 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
+| layout of the link receiver (4,851 cells), with `rst` budgeted at depth 1, on the RTL with the far-end state's return to XON | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
 | layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
@@ -139,7 +139,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
-| route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
+| route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (770 of 780) | `make coverage` (in `.ci/run`) |
 | test-plan cover points, whole suite | every point reached or excluded with a reason | 69 of 69 reached, none excluded | `make coverage` (in `.ci/run`) |
