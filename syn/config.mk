@@ -118,12 +118,6 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.38
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
-# A free site either side of every cell leaves room for pin access on Metal2
-ifeq ($(NBK_PIN_ROOM),1)
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
-export FASTROUTE_TCL = $(NBK_ROOT)/syn/fastroute.tcl
-endif
 endif
 
 # Merge outputs
