@@ -515,10 +515,8 @@ task automatic recover_cut_resend(int c, int new_up, int limit, string what,
   r.report_when = now_edge();
   if (reports_of(r.parent, NBK_ERR_LOCK_LOST, r.port) == 0) return;
 
-  // Hold, unanswered
-  u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c], 1, NBK_REG_ROUTE,
-                                                32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));
-  commands_sent++;
+  // Hold, unanswered: its reply goes into the dead line
+  send_unanswered(make_cmd(c, 1, NBK_REG_ROUTE, 32'(model.regs[c][NBK_REG_ROUTE][3:0]) | 32'h100));
   r.hold_sent_when = now_edge();
 
   // Every packet the parent took from the child has left it
@@ -548,7 +546,6 @@ task automatic recover_cut_resend(int c, int new_up, int limit, string what,
       second_release = sent;
     end else first_release = sent;
     u_ctl.send_packet(NBK_KIND_CTRL, make_command(model.chip_id[c], 1, NBK_REG_ROUTE, 32'(mask)));
-    commands_sent++;
     while (!replied && now_edge() - sent < release_wait) begin
       @(posedge clk);
       while (replies.size() > 0) begin
@@ -565,6 +562,11 @@ task automatic recover_cut_resend(int c, int new_up, int limit, string what,
     end
   end
   r.released_when = now_edge();
+
+  // One releasing write owes the reply taken above, and one sent again means
+  // the first was dropped without a reply
+  if (replied) commands_sent++;
+  if (second_release >= 0) expect_no_reply(make_cmd(c, 1, NBK_REG_ROUTE, 32'(mask)));
   if (!replied) begin
     fail($sformatf("%s: chip %0d sent no reply to the releasing write, sent at %0d and again at %0d",
                    what, c, first_release, second_release));
@@ -676,8 +678,9 @@ task automatic test_cut_queue();
 
   // Commands for the chip below pile up until the chip's upstream port turns XOFF
   for (int i = 0; i < QUEUE_PILE; i++) begin
+    // The chip below is a bench model that never replies
     u_ctl.send_packet(NBK_KIND_CTRL, below_command(i));
-    commands_sent++;
+    expect_no_reply(make_cmd(c, 1, NBK_REG_SCRATCH, 32'hC0DE_0000 + 32'(i), QUEUE_BELOW_ID));
   end
   while (u_route_north.far_xon_next && now_edge() - first < 8000) @(posedge clk);
   xoff_at = now_edge();
