@@ -134,7 +134,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
 | layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router (21,657 cells) | the same | misses, not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth and fifth met setup with +0.10 ns after global routing, and the fifth was stopped after the first pass of detailed routing with 13,107 violations left | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns, every net routed, 0 DRC, at 25% core utilization, a placement density of 0.38 and pins on both layer pairs; the five earlier layouts at 35% and 0.48 missed setup or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
