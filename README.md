@@ -151,14 +151,14 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | CI on an 8-core machine | under 30 minutes | 741 s (12.4 minutes) on a fresh clone with an empty HOME, the layout runs paused; 5,725 s of processor time; 133 passed, 0 failed | `.ci/run` |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time; 133 passed, 0 failed, coverage and mutants as above | `.ci/run` |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound), before the release RTL; on the release RTL three draws (`tile_align_4x4` in `make test`) gave 0 ticks on all 16 chips | `make align-target` |
-| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops (8 channels a chip, unit checkers bound, hierarchical chip), before the release RTL; on the release RTL three draws (`tile_align_2x10`) gave 0 ticks on all 20 chips | `make align-target` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, on the release RTL | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, on the release RTL | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), on the release RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs on the release RTL lose nothing: 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 440 to 510 s of processor time a run | `make burst-target` |
-| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source, no command executed twice | passes on the release RTL, counters unmoved, every reply counted and one held probe sent once | `tile_route_change_4x4` (`make route-target`) |
+| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source, no command executed twice | passes on the release RTL, 447 replies for 447 commands, counters unmoved | `tile_route_change_4x4` (`make route-target`) |
 | failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes on the release RTL; the chip held the parent's XOFF at the cut, and the flush marker was its only packet on the old line after it | `tile_failover_4x4` (`make route-target`) |
-| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile | 0 ticks on every chip | 0 ticks | `tile_repick_relock_4x4` (`make route-target`) |
-| 19-hop route on the 2 x 10 tile at the reset hop limit (31) | every packet delivered, a looping route killed and counted | passes: 140 records of 20 chips matched, 5 hop kills predicted and counted, about 424,000 cycles in 448 s | `tile_long_route` (`make route-target`) |
+| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile | 0 ticks on every chip | passes on the release RTL, every chip's records matched at the model's stamps | `tile_repick_relock_4x4` (`make route-target`) |
+| 19-hop route on the 2 x 10 tile at the reset hop limit (31) | every packet delivered, a looping route killed and counted | passes on the release RTL: every chip's records matched, 5 hop kills predicted and counted, 441 s of processor time | `tile_long_route` (`make route-target`) |
 
 ## Known issues
 
