@@ -165,11 +165,9 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
-- The 2 x 10 alignment runs on the hierarchical bench, whose random initial
-  state differs from the earlier flat build for the same seed. The 4 x 4
-  50-draw figure comes from the flat build before the report rule and the
-  configuration split, which do not touch the timing path, and was not
-  rerun.
+- The 4 x 4 tile's 50 alignment draws run as five runs of ten with their
+  own seeds, like the 2 x 10 tile's, so they can take five cores. The
+  earlier single run of 50 draws used one seed.
 - Most tile tests run on the 2 x 2 tile with 8 channels a chip
   (`tile_2x2_8`), because their subject does not depend on the channel count
   and such a chip simulates several times faster. The channel-side tests at
@@ -222,20 +220,13 @@ test or a weakness, with its reason.
   before the first edge, because the chip resets only when `rst_n` falls,
   and the front-end model reads `adc_start` only from the first edge after
   that fall. This changed every tile test's random stimulus for a given
-  seed. On the release RTL and testbench, `make throughput-target`,
-  `tile_route_change_4x4`, `tile_failover_4x4`, `tile_align_2x10` (three
-  draws, 0 ticks on all 20 chips) and the burst runs `tile_burst_root_22`
-  and `tile_burst_deepest_31` (1,800 of 1,800 hits tagged, summary count
-  1,800) were run again and pass. The 50-draw alignment runs on the 4 x 4 and 2 x 10 tiles,
-  `tile_repick_relock_4x4`, `tile_long_route` and the other 18 burst runs
-  were not: an alignment run had reached draw 6 of 50 after about half an
-  hour beside the layout runs and was stopped to leave the machine to them.
-  Those figures come from the design before the bench change above, the
-  channel head register, the channel events through flops, the router's
-  chip ID register, its dispatch wait after a register write and the
-  channel's one `RUN_SATURATED` event per run. `make test` checks
-  alignment on the release RTL with five draws on the 2 x 2 tile and three
-  on the 4 x 4 tile.
+  seed. Every target run of the results table was repeated on the release
+  RTL, with the far-end state's return to XON, in one `make test
+  TILE_TARGETS=1` beside the layout runs, with `TIMEOUT_SCALE=3` for the
+  loaded machine. `tile_failover_4x4` was run again on its own after its
+  test was changed for the flush marker that now starts at the loss of
+  lock. The throughput figure comes from the release RTL before that
+  change, which touches no cycle of a tile whose receivers stay locked.
 - The throughput test drains only the root chip and the deepest chip,
   whose buffer runs are checked by position and count against the model
   and add up exactly to `BUF_DROPS` and the BUFFER_DROP reports. The other
@@ -247,10 +238,8 @@ test or a weakness, with its reason.
   the hit buffer in streaming readout as a waiting event packet, and runs
   only in `make throughput-target`.
 - `make burst-target` registers ten seeds, each with its own edge offsets
-  and conversion times, at two places (20 runs of about 11 to 13 minutes of
-  processor time each). They ran on the design before the router's port
-  resets were kept out of its transmit data, which changes no cycle of a
-  burst into a chip whose links stay up, and were not rerun after it.
+  and conversion times, at two places (20 runs of about 440 to 510 s of
+  processor time each).
 - Where decoding the whole code-group and decoding it sub-block by
   sub-block give different verdicts, the port tests compare only the sum of
   `CODE_ERR` and `DISP_ERR`. The realignment order that the specification
