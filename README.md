@@ -130,16 +130,16 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | gate-level netlist at 8 channels, from X | outputs known from the first reset edge, default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification | passes on the release RTL; replies in by tile time 1,600, hit packet 3C 02A14005866740FD 304 cycles after the edge, simulation 144 s | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns (slow / fast and fast / slow) | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
-| layout of the link receiver (4,887 cells), with `rst` budgeted at depth 1 | the same | passes: setup +0.504 / +1.776 ns, hold +0.124 / +0.357 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
+| layout of the link receiver (4,851 cells), with `rst` budgeted at depth 1, on the RTL with the far-end state's return to XON | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
 | layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router (21,657 cells) | the same | misses, not completed: three earlier layouts missed, last by -0.50 ns after global routing (`chip_id` through the flush and report CRCs to `m_tx_data`); with the chip ID taken from a register, the fourth and fifth met setup with +0.10 ns after global routing, and the fifth was stopped after the first pass of detailed routing with 13,107 violations left | `make pnr-unit PNR_UNIT=nbk_router` |
-| layout of the merge at 16 channels (17,514 cells after synthesis, 23,901 placed) | the same | misses by 0.015 ns of hold: the third layout routed every net with 0 DRC violations and met setup (+0.861 ns slow, +1.923 ns fast), but hold at the fast corner is -0.015 ns from flops straight to the outputs `m_rec_data` and `low_water_epoch` against the port budget's 0.5 ns (+0.343 ns at the slow corner). The first layout missed setup by -3.04 ns after global routing, the second was stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_merge` |
+| layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns, every net routed, 0 DRC, at 25% core utilization, a placement density of 0.38 and pins on both layer pairs; the five earlier layouts at 35% and 0.48 missed setup or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
-| route protocol model | no loss, duplication, reordering or deadlock | passes, 2,865,981 states | `make model` |
+| route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (770 of 780) | `make coverage` (in `.ci/run`) |
 | test-plan cover points, whole suite | every point reached or excluded with a reason | 69 of 69 reached, none excluded | `make coverage` (in `.ci/run`) |
@@ -151,25 +151,23 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | CI on an 8-core machine | under 30 minutes | 741 s (12.4 minutes) on a fresh clone with an empty HOME, the layout runs paused; 5,725 s of processor time; 133 passed, 0 failed | `.ci/run` |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time; 133 passed, 0 failed, coverage and mutants as above | `.ci/run` |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws, deepest chip at 6 hops (8 channels a chip, unit checkers bound), before the release RTL; on the release RTL three draws (`tile_align_4x4` in `make test`) gave 0 ticks on all 16 chips | `make align-target` |
-| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops (8 channels a chip, unit checkers bound, hierarchical chip), before the release RTL; on the release RTL three draws (`tile_align_2x10`) gave 0 ticks on all 20 chips | `make align-target` |
+| time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, on the release RTL | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, on the release RTL | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), on the release RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
-| 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs (ten seeds at both places) lose nothing: 1,800 of 1,800 hits tagged and a summary count of 1,800 in each; on the release RTL `tile_burst_root_22` and `tile_burst_deepest_31` were run again with the same result | `make burst-target` |
-| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source, no command executed twice | passes on the release RTL, counters unmoved, every reply counted and one held probe sent once | `tile_route_change_4x4` (`make route-target`) |
-| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes on the release RTL | `tile_failover_4x4` (`make route-target`) |
-| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile | 0 ticks on every chip | 0 ticks | `tile_repick_relock_4x4` (`make route-target`) |
-| 19-hop route on the 2 x 10 tile at the reset hop limit (31) | every packet delivered, a looping route killed and counted | passes: 140 records of 20 chips matched, 5 hop kills predicted and counted, about 424,000 cycles in 448 s | `tile_long_route` (`make route-target`) |
+| 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs on the release RTL lose nothing: 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 440 to 510 s of processor time a run | `make burst-target` |
+| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source, no command executed twice | passes on the release RTL, 447 replies for 447 commands, counters unmoved | `tile_route_change_4x4` (`make route-target`) |
+| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes on the release RTL; the chip held the parent's XOFF at the cut, and the flush marker was its only packet on the old line after it | `tile_failover_4x4` (`make route-target`) |
+| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile | 0 ticks on every chip | passes on the release RTL, every chip's records matched at the model's stamps | `tile_repick_relock_4x4` (`make route-target`) |
+| 19-hop route on the 2 x 10 tile at the reset hop limit (31) | every packet delivered, a looping route killed and counted | passes on the release RTL: every chip's records matched, 5 hop kills predicted and counted, 441 s of processor time | `tile_long_route` (`make route-target`) |
 
 ## Known issues
 
 Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
-- The 2 x 10 alignment runs on the hierarchical bench, whose random initial
-  state differs from the earlier flat build for the same seed. The 4 x 4
-  50-draw figure comes from the flat build before the report rule and the
-  configuration split, which do not touch the timing path, and was not
-  rerun.
+- The 4 x 4 tile's 50 alignment draws run as five runs of ten with their
+  own seeds, like the 2 x 10 tile's, so they can take five cores. The
+  earlier single run of 50 draws used one seed.
 - Most tile tests run on the 2 x 2 tile with 8 channels a chip
   (`tile_2x2_8`), because their subject does not depend on the channel count
   and such a chip simulates several times faster. The channel-side tests at
@@ -222,20 +220,13 @@ test or a weakness, with its reason.
   before the first edge, because the chip resets only when `rst_n` falls,
   and the front-end model reads `adc_start` only from the first edge after
   that fall. This changed every tile test's random stimulus for a given
-  seed. On the release RTL and testbench, `make throughput-target`,
-  `tile_route_change_4x4`, `tile_failover_4x4`, `tile_align_2x10` (three
-  draws, 0 ticks on all 20 chips) and the burst runs `tile_burst_root_22`
-  and `tile_burst_deepest_31` (1,800 of 1,800 hits tagged, summary count
-  1,800) were run again and pass. The 50-draw alignment runs on the 4 x 4 and 2 x 10 tiles,
-  `tile_repick_relock_4x4`, `tile_long_route` and the other 18 burst runs
-  were not: an alignment run had reached draw 6 of 50 after about half an
-  hour beside the layout runs and was stopped to leave the machine to them.
-  Those figures come from the design before the bench change above, the
-  channel head register, the channel events through flops, the router's
-  chip ID register, its dispatch wait after a register write and the
-  channel's one `RUN_SATURATED` event per run. `make test` checks
-  alignment on the release RTL with five draws on the 2 x 2 tile and three
-  on the 4 x 4 tile.
+  seed. Every target run of the results table was repeated on the release
+  RTL, with the far-end state's return to XON, in one `make test
+  TILE_TARGETS=1` beside the layout runs, with `TIMEOUT_SCALE=3` for the
+  loaded machine. `tile_failover_4x4` was run again on its own after its
+  test was changed for the flush marker that now starts at the loss of
+  lock. The throughput figure comes from the release RTL before that
+  change, which touches no cycle of a tile whose receivers stay locked.
 - The throughput test drains only the root chip and the deepest chip,
   whose buffer runs are checked by position and count against the model
   and add up exactly to `BUF_DROPS` and the BUFFER_DROP reports. The other
@@ -247,10 +238,8 @@ test or a weakness, with its reason.
   the hit buffer in streaming readout as a waiting event packet, and runs
   only in `make throughput-target`.
 - `make burst-target` registers ten seeds, each with its own edge offsets
-  and conversion times, at two places (20 runs of about 11 to 13 minutes of
-  processor time each). They ran on the design before the router's port
-  resets were kept out of its transmit data, which changes no cycle of a
-  burst into a chip whose links stay up, and were not rerun after it.
+  and conversion times, at two places (20 runs of about 440 to 510 s of
+  processor time each).
 - Where decoding the whole code-group and decoding it sub-block by
   sub-block give different verdicts, the port tests compare only the sum of
   `CODE_ERR` and `DISP_ERR`. The realignment order that the specification
@@ -455,6 +444,11 @@ test or a weakness, with its reason.
   held at the cut and, when it was XOFF, require the marker to be the only
   packet on the old line after the cut. The monitor fails the test when the
   state changed within two characters of the cut instead of guessing.
+- Reading the matcher found nothing that keeps a late, busy or missed
+  summary from leaving between two samples of one multi-sample hit, while
+  the specification says that the packets of a hit leave consecutively in
+  the chip's output (Hit packet). No release test checks that order, and
+  the case was not simulated on the release RTL.
 - `tile_hop_loop` predicts `HOP_KILL` only for a command that has exactly
   one port to be forwarded on, which is all the 2 x 2 loop has. The
   specification does not say how a command over the hop limit with no port
