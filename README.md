@@ -538,22 +538,24 @@ test or a weakness, with its reason.
   density of 0.48, with half of each routing layer held back in global
   routing, because the timing unit's first layout ended in 9,107 local
   Metal2 violations with the upper layers almost empty.
-- The router, the matcher and the configuration unit miss layout: none
-  finished detailed routing. The router's fifth layout met setup after
-  global routing (+0.10 ns) and was stopped after the first pass of
-  detailed routing with 13,107 violations left. The matcher's third layout
-  (+0.49 ns after global routing) and the configuration unit's second at 8
-  channels (+0.68 ns) were stopped in their first pass. They ran at two
-  threads each, beside each other and the test work of the release, and
-  were stopped after about two hours to leave the machine to the other
-  units. Whether these three units route without DRC violations and meet
-  timing after routing is not known.
-- The merge at 16 channels misses by 0.015 ns of hold. Its third layout
-  routed every net without a DRC violation and met setup at both corners,
-  but at the fast corner four flops that drive the outputs `m_rec_data` and
-  `low_water_epoch` directly hold their value 0.485 ns after the edge, short
-  of the 0.5 ns that the port budget gives the receiving unit. The flow's
-  hold repair did not reach these output paths.
+- The router, the matcher and the configuration unit place their cells at
+  25% core utilization and a density of 0.38, with pins on Metal2 and
+  Metal4 as well as Metal3 and Metal5. With these settings global routing
+  had no overflow, but the first pass of detailed routing still left
+  13,608 violations in the router and about 20,000 in the matcher and the
+  configuration unit, almost all Metal2 spacing and shorts at cell pins,
+  as the earlier layouts had. Run to their end at two threads each beside
+  the test runs, they converged to none (the router's detailed routing
+  alone took 6,089 s). So the earlier layouts were stopped for time rather
+  than blocked by congestion. A second router layout with a free site
+  beside every cell and less global routing on Metal2 was started and
+  stopped once the first one had converged.
+- The merge's hold repair aims at 0.35 ns instead of the common 0.2 ns,
+  because its flops drive `m_rec_data` and `low_water_epoch` straight to
+  the ports and the routed layout fell 0.015 ns short of the hold budget
+  with the common margin. It inserted 2,672 hold buffers at clock-tree
+  synthesis, and the routed merge meets hold with +0.190 ns at the fast
+  corner.
 - The channel array was laid out again after its `RUN_SATURATED` change
   (one flop a channel) and passes at 8 channels. Its worst hold slack at the
   fast corner is +0.012 ns, on paths from flops straight to its outputs.
