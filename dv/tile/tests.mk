@@ -116,30 +116,23 @@ TEST_tile_align_2x10_ARGS := +seed=12 +test=tile_align +draws=3 +hops=10 +timeou
 TEST_tile_align_2x10_TIMEOUT := 1200
 
 # Each tile's 50 draws run as five runs of ten, each with its own seed, so
-# they can take five cores
-define ALIGN_4X4_PART
-TESTS += tile_align_4x4_target_$(1)
-TEST_tile_align_4x4_target_$(1)_BENCH := tile_4x4
-TEST_tile_align_4x4_target_$(1)_ARGS := +seed=$(2) +test=tile_align +draws=10 +hops=6 +timeout=3000000
-TEST_tile_align_4x4_target_$(1)_TIMEOUT := 7200
+# they can take five cores: tile, part, seed, hops of the deepest chip
+define ALIGN_PART
+TESTS += tile_align_$(1)_target_$(2)
+TEST_tile_align_$(1)_target_$(2)_BENCH := tile_$(1)
+TEST_tile_align_$(1)_target_$(2)_ARGS := +seed=$(3) +test=tile_align +draws=10 +hops=$(4) +timeout=3000000
+TEST_tile_align_$(1)_target_$(2)_TIMEOUT := 7200
 endef
-$(eval $(call ALIGN_4X4_PART,1,11))
-$(eval $(call ALIGN_4X4_PART,2,41))
-$(eval $(call ALIGN_4X4_PART,3,42))
-$(eval $(call ALIGN_4X4_PART,4,43))
-$(eval $(call ALIGN_4X4_PART,5,44))
-
-define ALIGN_2X10_PART
-TESTS += tile_align_2x10_target_$(1)
-TEST_tile_align_2x10_target_$(1)_BENCH := tile_2x10
-TEST_tile_align_2x10_target_$(1)_ARGS := +seed=$(2) +test=tile_align +draws=10 +hops=10 +timeout=3000000
-TEST_tile_align_2x10_target_$(1)_TIMEOUT := 7200
-endef
-$(eval $(call ALIGN_2X10_PART,1,12))
-$(eval $(call ALIGN_2X10_PART,2,13))
-$(eval $(call ALIGN_2X10_PART,3,14))
-$(eval $(call ALIGN_2X10_PART,4,15))
-$(eval $(call ALIGN_2X10_PART,5,16))
+$(eval $(call ALIGN_PART,4x4,1,11,6))
+$(eval $(call ALIGN_PART,4x4,2,41,6))
+$(eval $(call ALIGN_PART,4x4,3,42,6))
+$(eval $(call ALIGN_PART,4x4,4,43,6))
+$(eval $(call ALIGN_PART,4x4,5,44,6))
+$(eval $(call ALIGN_PART,2x10,1,12,10))
+$(eval $(call ALIGN_PART,2x10,2,13,10))
+$(eval $(call ALIGN_PART,2x10,3,14,10))
+$(eval $(call ALIGN_PART,2x10,4,15,10))
+$(eval $(call ALIGN_PART,2x10,5,16,10))
 endif
 
 # Both 50-draw runs to the end, then the figures of each tile from its log.
