@@ -30,16 +30,16 @@ sampling and triplicated configuration) is not in it.
 Release 1.0 contains the RTL, the interface specification, the design
 notes, the design review, the testbench with its reference model and
 bus-functional models, the proofs, the route protocol models and the flow
-scripts. `make ci` passes on it with 133 tests, every proof, 34 of 34
-mutants killed and every cover point of the test plan reached. Its layout
-sign-off is not complete. The hit buffer, the link transmitter and
-receiver, the error collector, the timing unit, the packet builder and
-the channel array at 8 channels pass `make pnr-unit`. The merge at 16
-channels is routed without DRC violations and meets setup but misses hold
-by 0.015 ns on two outputs, and the router, the matcher and the
-configuration unit did not finish detailed routing within the runs made
-for the release. Each of these misses and every other open point is in the
-known issues below.
+scripts. `make ci` passes on it with 135 tests, every proof, 34 of 34
+mutants killed and every cover point of the test plan reached, and the
+target runs pass on the release RTL. Its layout sign-off is not complete.
+The hit buffer, the link transmitter and receiver, the error collector,
+the timing unit, the packet builder, the router, the merge at 16 channels
+and the channel array at 8 channels pass `make pnr-unit`. The matcher and
+the configuration unit at 8 channels reached no DRC violation in detailed
+routing, but their runs had not finished antenna repair and the final
+timing when the release was last checked. Each open point is in the known
+issues below.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/design.rst`, the review of the plan is `doc/design_review.rst` and the
@@ -136,20 +136,20 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns, every net routed, 0 DRC, at 25% core utilization, a placement density of 0.38 and pins on both layer pairs; the five earlier layouts at 35% and 0.48 missed setup or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (34,591 cells) | the same | misses, not completed after three runs: each reached detailed routing with +0.49 ns of setup slack after global routing and was stopped in its first pass | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher | the same | not finished: at 25% core utilization, a density of 0.38 and pins on both layer pairs, detailed routing reached no violation after 9,386 s, and the run was still in its antenna repair rounds, before the final timing, when the release was last checked; the three earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| layout of the configuration at 8 channels (36,602 cells) | the same | misses, not completed after two runs: the second reached +0.68 ns of setup slack after global routing and was stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
+| layout of the configuration at 8 channels | the same | not finished: with the matcher's settings, detailed routing reached no violation after 9,490 s, and the run was still in its antenna repair rounds, before the final timing, when the release was last checked; the two earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
-| line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (770 of 780) | `make coverage` (in `.ci/run`) |
-| test-plan cover points, whole suite | every point reached or excluded with a reason | 69 of 69 reached, none excluded | `make coverage` (in `.ci/run`) |
+| line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (772 of 782) | `make coverage` (in `.ci/run`) |
+| test-plan cover points, whole suite | every point reached or excluded with a reason | 71 of 71 reached, none excluded | `make coverage` (in `.ci/run`) |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
-| CI on an 8-core machine | under 30 minutes | 741 s (12.4 minutes) on a fresh clone with an empty HOME, the layout runs paused; 5,725 s of processor time; 133 passed, 0 failed | `.ci/run` |
-| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time; 133 passed, 0 failed, coverage and mutants as above | `.ci/run` |
+| CI on an 8-core machine | under 30 minutes | 1,698 s (28.3 minutes) on a fresh clone with an empty HOME, beside two layout runs and the target runs; 8,389 s of processor time; 135 passed, 0 failed. On an idle machine with 133 tests it took 741 s and 5,725 s of processor time | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time with 133 tests; not measured again with the two tests added since | `.ci/run` |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, on the release RTL | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, on the release RTL | `make align-target` |
@@ -538,22 +538,27 @@ test or a weakness, with its reason.
   density of 0.48, with half of each routing layer held back in global
   routing, because the timing unit's first layout ended in 9,107 local
   Metal2 violations with the upper layers almost empty.
-- The router, the matcher and the configuration unit miss layout: none
-  finished detailed routing. The router's fifth layout met setup after
-  global routing (+0.10 ns) and was stopped after the first pass of
-  detailed routing with 13,107 violations left. The matcher's third layout
-  (+0.49 ns after global routing) and the configuration unit's second at 8
-  channels (+0.68 ns) were stopped in their first pass. They ran at two
-  threads each, beside each other and the test work of the release, and
-  were stopped after about two hours to leave the machine to the other
-  units. Whether these three units route without DRC violations and meet
-  timing after routing is not known.
-- The merge at 16 channels misses by 0.015 ns of hold. Its third layout
-  routed every net without a DRC violation and met setup at both corners,
-  but at the fast corner four flops that drive the outputs `m_rec_data` and
-  `low_water_epoch` directly hold their value 0.485 ns after the edge, short
-  of the 0.5 ns that the port budget gives the receiving unit. The flow's
-  hold repair did not reach these output paths.
+- The router, the matcher and the configuration unit place their cells at
+  25% core utilization and a density of 0.38, with pins on Metal2 and
+  Metal4 as well as Metal3 and Metal5. With these settings global routing
+  had no overflow, but the first pass of detailed routing still left
+  13,608 violations in the router and about 20,000 in the matcher and the
+  configuration unit, almost all Metal2 spacing and shorts at cell pins,
+  as the earlier layouts had. Run at two threads each beside the test runs,
+  detailed routing converged to none in all three (6,089 s for the router,
+  about 9,400 s for the other two), so the earlier layouts were stopped for
+  time rather than blocked by congestion. The router passed. The matcher and
+  the configuration unit were still in their antenna repair rounds, with
+  one antenna violation left each, so their final timing and DRC are not
+  known. A second router layout with a free site
+  beside every cell and less global routing on Metal2 was started and
+  stopped once the first one had converged.
+- The merge's hold repair aims at 0.35 ns instead of the common 0.2 ns,
+  because its flops drive `m_rec_data` and `low_water_epoch` straight to
+  the ports and the routed layout fell 0.015 ns short of the hold budget
+  with the common margin. It inserted 2,672 hold buffers at clock-tree
+  synthesis, and the routed merge meets hold with +0.190 ns at the fast
+  corner.
 - The channel array was laid out again after its `RUN_SATURATED` change
   (one flop a channel) and passes at 8 channels. Its worst hold slack at the
   fast corner is +0.012 ns, on paths from flops straight to its outputs.
