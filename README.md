@@ -225,8 +225,8 @@ test or a weakness, with its reason.
   TILE_TARGETS=1` beside the layout runs, with `TIMEOUT_SCALE=3` for the
   loaded machine. `tile_failover_4x4` was run again on its own after its
   test was changed for the flush marker that now starts at the loss of
-  lock. The throughput figure comes from the release RTL before that
-  change, which touches no cycle of a tile whose receivers stay locked.
+  lock. The throughput run in the same batch gave the same figures as
+  before (99.25% of line capacity, hits 96.98% of the root's packets).
 - The throughput test drains only the root chip and the deepest chip,
   whose buffer runs are checked by position and count against the model
   and add up exactly to `BUF_DROPS` and the BUFFER_DROP reports. The other
