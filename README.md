@@ -136,7 +136,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns, every net routed, 0 DRC, at 25% core utilization, a placement density of 0.38 and pins on both layer pairs; the five earlier layouts at 35% and 0.48 missed setup or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher | the same | not finished: at 25% core utilization, a density of 0.38 and pins on both layer pairs, detailed routing reached no violation after 9,386 s, and the run was still in its antenna repair rounds, before the final timing, when the release was last checked; the three earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher (42,061 cells placed) | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns, every net routed, 0 DRC, at 25% core utilization, a density of 0.38 and pins on both layer pairs; the three earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels | the same | not finished: with the matcher's settings, detailed routing reached no violation after 9,490 s, and the run was still in its antenna repair rounds, before the final timing, when the release was last checked; the two earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
