@@ -30,16 +30,26 @@ sampling and triplicated configuration) is not in it.
 Release 1.0 contains the RTL, the interface specification, the design
 notes, the design review, the testbench with its reference model and
 bus-functional models, the proofs, the route protocol models and the flow
-scripts. `make ci` passes on it with 135 tests, every proof, 34 of 34
-mutants killed and every cover point of the test plan reached, and the
-target runs pass on the release RTL. Its layout sign-off is not complete.
-The hit buffer, the link transmitter and receiver, the error collector,
-the timing unit, the packet builder, the router, the merge at 16 channels
-and the channel array at 8 channels pass `make pnr-unit`. The matcher and
-the configuration unit at 8 channels reached no DRC violation in detailed
-routing, but their runs had not finished antenna repair and the final
-timing when the release was last checked. Each open point is in the known
-issues below.
+scripts. It was signed off on these results, each in the table below with
+the make target that measured it:
+
+* `make ci` passes with 135 tests, every proof, 34 of 34 mutants killed,
+  99.1% of lines and 98.7% of branches covered and all 71 cover points of
+  the test plan reached.
+* Every unit passes `make pnr-unit` at both corners with every net routed
+  and no DRC violation: the hit buffer, the channel array at 8 channels,
+  the merge at 16 channels, the matcher, the packet builder, the router,
+  the link receiver and transmitter, the timing unit, the error collector
+  and the configuration unit at 8 channels. `make synth` times the whole
+  chip at 64 channels.
+* The target runs (50 alignment draws on the 4 x 4 and 2 x 10 tiles, the
+  route change, failover, re-pick, long route and 20 burst runs) pass on
+  the release RTL.
+* A chip whose line to its parent is cut in one direction is no longer
+  stranded: the far-end flow-control state returns to XON without lock.
+
+The open points that remain are in the known issues below. None of them is
+a missing feature, a known data corruption or a hang.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/design.rst`, the review of the plan is `doc/design_review.rst` and the
@@ -138,7 +148,7 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,061 cells placed) | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns, every net routed, 0 DRC, at 25% core utilization, a density of 0.38 and pins on both layer pairs; the three earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| layout of the configuration at 8 channels | the same | not finished: with the matcher's settings, detailed routing reached no violation after 9,490 s, and the run was still in its antenna repair rounds, before the final timing, when the release was last checked; the two earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
+| layout of the configuration at 8 channels (46,102 cells placed) | the same | passes: setup +1.088 / +1.958 ns, hold +0.075 / +0.517 ns, every net routed, 0 DRC, with the matcher's settings; the two earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (772 of 782) | `make coverage` (in `.ci/run`) |
@@ -547,10 +557,8 @@ test or a weakness, with its reason.
   as the earlier layouts had. Run at two threads each beside the test runs,
   detailed routing converged to none in all three (6,089 s for the router,
   about 9,400 s for the other two), so the earlier layouts were stopped for
-  time rather than blocked by congestion. The router passed. The matcher and
-  the configuration unit were still in their antenna repair rounds, with
-  one antenna violation left each, so their final timing and DRC are not
-  known. A second router layout with a free site
+  time rather than blocked by congestion. All three then passed after
+  three rounds of antenna repair (4.6 hours for the configuration unit). A second router layout with a free site
   beside every cell and less global routing on Metal2 was started and
   stopped once the first one had converged.
 - The merge's hold repair aims at 0.35 ns instead of the common 0.2 ns,
