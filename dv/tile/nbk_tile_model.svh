@@ -2044,16 +2044,19 @@ class nbk_tile_model;
                             k, stamp, fields.q, last_q, packet_str(r.kind, r.bits)));
           if (sample == 0 && stamp == last_stamp && have_previous &&
               fields.q == previous_fields.q && channel / 8 == previous_fields.channel / 8)
-            check(channel > previous_fields.channel,
-                  $sformatf("%s: chip %0d equal stamps of one merge group out of channel order: %s",
-                            what, k, packet_str(r.kind, r.bits)));
+            // Two entries of one channel can share (stamp, q): an injection and a sequence
+            check(channel >= previous_fields.channel,
+                  $sformatf("%s: chip %0d equal stamps of one merge group out of channel order: %s after %s",
+                            what, k, packet_str(r.kind, r.bits),
+                            packet_str(previous.kind, previous.bits)));
         end
         if (sample > 0)
           check(have_previous && previous_fields.channel == channel &&
                 previous_fields.stamp == stamp && previous_fields.q == fields.q &&
                 previous_fields.sample == sample - 1,
-                $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s",
-                          what, k, sample, packet_str(r.kind, r.bits)));
+                $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s after %s",
+                          what, k, sample, packet_str(r.kind, r.bits),
+                          have_previous ? packet_str(previous.kind, previous.bits) : "nothing"));
         last_stamp = stamp;
         last_q = fields.q;
         have_stamp = 1;
