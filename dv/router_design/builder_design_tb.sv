@@ -1,5 +1,5 @@
-// Packet builder tests: packet fields and CRC, reply and error priority, and
-// the error report limit against a cycle-by-cycle model
+// Packet builder tests: packet fields and CRC, fine-time hit layouts, reply
+// and error priority, and the error report limit against a cycle-by-cycle model
 module nbk_builder_design_tb;
 
   import nbk_tb_pkg::*;
@@ -24,6 +24,8 @@ module nbk_builder_design_tb;
   logic        s_evt_ready;
   logic [ 1:0] s_evt_kind = '0;
   logic [43:0] s_evt_body = '0;
+  logic        s_evt_fine = 1'b0;
+  logic [ 1:0] s_evt_q = '0;
   logic        s_reply_valid = 1'b0;
   logic        s_reply_ready;
   logic [40:0] s_reply_payload = '0;
@@ -49,8 +51,8 @@ module nbk_builder_design_tb;
       .s_evt_ready       (s_evt_ready),
       .s_evt_kind        (s_evt_kind),
       .s_evt_body        (s_evt_body),
-      .s_evt_fine        (1'b0),
-      .s_evt_q           (2'd0),
+      .s_evt_fine        (s_evt_fine),
+      .s_evt_q           (s_evt_q),
       .s_reply_valid     (s_reply_valid),
       .s_reply_ready     (s_reply_ready),
       .s_reply_payload   (s_reply_payload),
@@ -85,6 +87,17 @@ module nbk_builder_design_tb;
   function automatic logic [63:0] make_packet(input logic [1:0] kind, input logic [43:0] body);
     logic [55:0] header = {5'd0, chip_id, body};
     return {header, crc_bits({70'd0, kind, header}, 58)};
+  endfunction
+
+  // Hit packet with fine time. Body bit b is packet bit b + 8, so q goes to
+  // packet [13:12] of a tagged hit and to [11:10] of an untagged one, whose
+  // [9:8] are 0.
+  function automatic logic [43:0] event_body(input logic [1:0] kind, input logic fine,
+                                             input logic [1:0] q, input logic [43:0] body);
+    logic [43:0] result = body;
+    if (fine && kind == NBK_KIND_TAG) result[5:4] = q;
+    if (fine && kind == NBK_KIND_HIT) result[3:0] = {q, 2'b00};
+    return result;
   endfunction
 
   function automatic logic [63:0] make_report(input logic [3:0] error_class,
@@ -208,7 +221,8 @@ module nbk_builder_design_tb;
         model_event_full = 0;
       end else if (s_evt_valid && !model_event_full) begin
         model_event_full = 1;
-        model_event      = make_packet(s_evt_kind, s_evt_body);
+        model_event =
+            make_packet(s_evt_kind, event_body(s_evt_kind, s_evt_fine, s_evt_q, s_evt_body));
         model_event_kind = s_evt_kind;
       end
     end
@@ -219,13 +233,17 @@ module nbk_builder_design_tb;
     #1;
   endtask
 
-  task automatic send_event(input logic [1:0] kind, input logic [43:0] body);
+  task automatic send_event(input logic [1:0] kind, input logic [43:0] body, input logic fine = 0,
+                            input logic [1:0] q = 0);
     s_evt_valid = 1'b1;
     s_evt_kind  = kind;
     s_evt_body  = body;
+    s_evt_fine  = fine;
+    s_evt_q     = q;
     while (!s_evt_ready) cycles(1);
     cycles(1);
     s_evt_valid = 1'b0;
+    s_evt_fine  = 1'b0;
   endtask
 
   task automatic send_reply(input logic [40:0] payload, input logic port_valid,
@@ -385,6 +403,38 @@ module nbk_builder_design_tb;
     expect_packet(make_report(NBK_ERR_FAILOVER, 6'd2, 16'd1), NBK_KIND_CTRL, "FAILOVER again");
     cycles(10);
     `NBK_CHECK_EQ(seen.size(), 0, "no extra reports");
+  endtask
+
+  // Fine-time hits: the two packets of the example in the specification,
+  // then random hits with fine time on and off. Without fine time q must not
+  // show in the packet.
+  task automatic phase_fine();
+    logic [43:0] first_body = {6'd5, 24'h012345, 8'h9A, 2'd0, 1'b0, 3'd5};
+    logic [43:0] second_body = {6'd5, 24'h012345, 8'h3C, 2'd1, 4'd0};
+    logic [ 1:0] kind;
+    logic        fine;
+    logic [ 1:0] q;
+    logic [43:0] body;
+    m_pkt_ready = 1'b1;
+    chip_id     = 7'd3;
+    send_event(NBK_KIND_TAG, first_body, 1'b1, 2'd2);
+    expect_packet(64'h00314048D166A5F4, NBK_KIND_TAG, "example, first packet");
+    send_event(NBK_KIND_HIT, second_body, 1'b1, 2'd2);
+    expect_packet(64'h00314048D14F18E8, NBK_KIND_HIT, "example, second packet");
+    chip_id = 7'd42;
+
+    void'($urandom(nbk_tb_pkg::tb_seed()));
+    for (int index = 0; index < 200; index++) begin
+      kind = $urandom_range(1, 0) != 0 ? NBK_KIND_TAG : NBK_KIND_HIT;
+      fine = 1'($urandom_range(1, 0));
+      q    = 2'($urandom_range(3, 0));
+      body = {12'($urandom), 32'($urandom)};
+      send_event(kind, body, fine, q);
+      expect_packet(make_packet(kind, event_body(kind, fine, q, body)), kind, $sformatf(
+                    "hit %0d, kind %0d, fine %0b, q %0d", index, kind, fine, q));
+    end
+    cycles(5);
+    `NBK_CHECK_EQ(seen.size(), 0, "no extra packets");
   endtask
 
   // Drivers of the limit test, idle until switched on
@@ -580,6 +630,7 @@ module nbk_builder_design_tb;
       phase_packets();
       phase_priority();
       phase_rate_limit();
+      phase_fine();
     end
     `NBK_FINISH;
   end
