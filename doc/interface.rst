@@ -743,8 +743,13 @@ Hit packet
 This is the layout of a hit stamped without fine time. An untagged hit
 (kind 1) has bits [11:8] zero. A tagged hit (kind 2) is a hit
 that matched at least one accepted trigger. A hit with *k* samples leaves as
-*k* packets with sample index 0 to *k* - 1, in that order and consecutively
-in the chip's output.
+*k* packets with sample index 0 to *k* - 1, in that order. No other hit,
+drop run or marker of the chip comes between them, but a trigger summary, a
+reply or an error report of the chip can. The matcher sends a summary as
+soon as its trigger retires, and the packet builder sends replies and
+reports ahead of hits, so neither waits for the rest of a hit. Every packet
+carries its channel, stamp and sample index, so the controller can always
+tell which hit it belongs to.
 
 Hit packet with fine time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -768,8 +773,9 @@ format frees. Bits [63:14] are those of every hit packet.
 
 Only sample 0 of a tagged hit leaves tagged. Its later samples leave as
 untagged hit packets with their sample index (1 to 3) and the same channel,
-stamp and *q*. The packets of a hit still leave in sample order and
-consecutively. A packet is the start of a hit when it is tagged or has
+stamp and *q*. The packets of a hit still leave in sample order, with
+nothing but summaries, replies and error reports between them (see `Hit
+packet`_). A packet is the start of a hit when it is tagged or has
 sample index 0, so every packet says what it is, and a lost packet shows as
 a gap. A trigger summary still counts hits, which with fine time are exactly
 the tagged packets of its trigger. A hit's packets follow the format it was

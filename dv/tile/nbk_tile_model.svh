@@ -1955,7 +1955,9 @@ class nbk_tile_model;
                       r.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[k], packet_str(r.kind, r.bits)));
 
       if (r.kind == NBK_KIND_CTRL) begin
-        have_previous = 0;
+        // A summary, reply or error report may come between the packets of a hit
+        if (sub == NBK_SUB_SYNC_MARKER || sub == NBK_SUB_TIME_MARKER || sub == NBK_SUB_DROP_RUN)
+          have_previous = 0;
         if (sub == NBK_SUB_SUMMARY) begin
           automatic bit found = 0;
           automatic int id = int'(r.bits[NBK_SUM_ID_HI:NBK_SUM_ID_LO]);
@@ -2056,7 +2058,7 @@ class nbk_tile_model;
                 previous_fields.sample == sample - 1,
                 $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s after %s",
                           what, k, sample, packet_str(r.kind, r.bits),
-                          have_previous ? packet_str(previous.kind, previous.bits) : "nothing"));
+                          i > 0 ? packet_str(seen[k][i-1].kind, seen[k][i-1].bits) : "nothing"));
         last_stamp = stamp;
         last_q = fields.q;
         have_stamp = 1;
