@@ -120,6 +120,14 @@ export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 endif
 
+# Phase clocks
+# CTS balances each clock tree on its own, so the small phase trees would
+# reach the sampling flops about 0.85 ns before the tree of clk. A buffer
+# chain at each phase pin makes up the difference after CTS.
+ifneq ($(filter $(NBK_TOP),nbk_chip nbk_channel_array),)
+export POST_CTS_TCL = $(NBK_ROOT)/syn/phase_balance.tcl
+endif
+
 # Merge outputs
 # Flops of the merge drive m_rec_data and low_water_epoch straight to the
 # ports, and the routed layout ended 0.015 ns short of the hold budget there
