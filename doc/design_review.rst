@@ -429,8 +429,7 @@ Fine time
 The fine-time plan was reviewed independently before its RTL was written,
 against the requirements, the plan and the existing formats of the
 specification. Rows F1 to F4 are the faults found, with the fix now in
-the interface specification. The tests in the last column are part of the
-fine-time test plan and do not exist yet.
+the interface specification, and the tests that cover each.
 
 .. list-table::
    :header-rows: 1
@@ -452,10 +451,11 @@ fine-time test plan and do not exist yet.
        and the sync marker marks the change. ``MODE`` shows the written value
        and the value in force (``fine_active``). A hit's packets follow the
        format it was stamped with (interface specification, Fine-time mode).
-     - Planned: ``tile_fine_mode_switch`` (``MODE.fine`` toggled both ways
-       while one- and four-sample hits wait, in streaming and triggered
-       readout, then a sync. Every packet must parse in its hit's format and
-       every summary must match).
+     - ``tile_fine_mode_switch`` (``MODE.fine`` toggled both ways while
+       one- and four-sample hits wait, in streaming and triggered readout,
+       then a sync. Every packet must parse in its hit's format and every
+       summary must match). ``config_design_fine`` checks the written and
+       active bits at the register level.
    * - F2
      - The edge was to be found on the whole window. A phase stopped high
        then makes every low window a rising edge, so phantom hits fire every
@@ -464,7 +464,9 @@ fine-time test plan and do not exist yet.
      - The edge is found from phase 0 alone, as without fine time, and
        phases 1 to 3 give only *q*. A stopped, stuck or never-clocked phase
        can spoil *q* and nothing else (interface specification, Fine time).
-     - Planned: ``fine_sampler_stopped_phase`` (sampler bench) and
+     - ``fine_sampler_stopped``, ``fine_sampler_never_started``,
+       ``fine_sampler_never_started_phase2``, ``fine_sampler_design_stopped``
+       and ``fine_sampler_design_stopped_rotated`` (sampler benches) and
        ``tile_fine_stopped_phase``, each with a phase stopped high, stopped
        low and never started while fine time is on. Hits and stamps must
        equal those without fine time, with no extra hit and only *q*
@@ -478,9 +480,10 @@ fine-time test plan and do not exist yet.
      - Each channel FIFO stays in (stamp, *q*) order. An injection waits
        only for the sequences of its channel with an older or equal
        (stamp, *q*) (interface specification, Other trigger sources).
-     - Planned: ``tile_fine_inject_order`` (injections with each fine value
-       onto channels running self- and cross-triggered sequences of the
-       same stamp, output order checked at quarter-tick resolution).
+     - ``tile_fine_inject_order`` (injections with each fine value onto
+       channels running self- and cross-triggered sequences of the same
+       stamp, output order checked at quarter-tick resolution) and
+       ``channel_fine`` (the channel FIFO order against the channel model).
    * - F4
      - Code-density counters fed by cross-triggered, forced and injected
        hits count *q* values that belong to another channel, are 0 by rule
@@ -489,6 +492,7 @@ fine-time test plan and do not exist yet.
      - The counters count only hits that the channel's own discriminator
        edge started through its self source, once per hit (interface
        specification, Code-density counters).
-     - Planned: ``tile_fine_code_density`` (cross, forced and injected hits
-       mixed in, counters compared with the model's count of own-edge hits
-       by *q*).
+     - ``tile_fine_code_density`` (cross, forced and injected hits mixed
+       in, counters compared with the model's count of own-edge hits by
+       *q*) and ``config_design_fine`` (counter selection, reads and
+       clear at the register level).
