@@ -1,14 +1,23 @@
 #!/usr/bin/env bash
-# Report of make synth or make pnr, failing on any missing or unparsed figure
+# Report of make synth, make pnr or make pnr-phase-spread, failing on any
+# missing or unparsed figure
 #   report.sh synth SYNTH_STAT TIMING_SLOW TIMING_FAST
-#   report.sh pnr ROUTE_LOG TIMING_SLOW TIMING_FAST RUN
+#   report.sh pnr ROUTE_LOG TIMING_SLOW TIMING_FAST RUN [SPREAD_SLOW SPREAD_FAST]
+#   report.sh spread SPREAD_SLOW SPREAD_FAST
 set -u
 
 mode=$1
-source_file=$2
-slow=$3
-fast=$4
 status=0
+if [ "$mode" = spread ]; then
+  spread_slow=$2
+  spread_fast=$3
+else
+  source_file=$2
+  slow=$3
+  fast=$4
+  spread_slow=${6:-}
+  spread_fast=${7:-}
+fi
 
 number='^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$'
 
@@ -34,6 +43,63 @@ slack_check() {
     [ "$mode" = pnr ] && status=1
   fi
 }
+
+# Phase spread of one corner from syn/phase_spread.tcl. The worst spread and
+# the verdict are worked out again from the channel rows, which are rounded
+# to 0.1 ps, and must agree with the script's.
+spread_figures() {
+  local corner=$1 file=$2 check
+  if ! check=$(awk -v corner="$corner" '
+    function number(value) { return value ~ /^-?[0-9]+(\.[0-9]+)?$/ }
+    $1 != corner { bad = 1; next }
+    $2 == "phase_spread_channel" {
+      if (NF != 8) { bad = 1; next }
+      low = $4; high = $4
+      for (field = 3; field <= 8; field++) {
+        if (!number($field)) { bad = 1 }
+      }
+      for (field = 4; field <= 7; field++) {
+        if ($field < low) { low = $field }
+        if ($field > high) { high = $field }
+      }
+      if (high - low - $8 > 0.11 || $8 - (high - low) > 0.11) { bad = 1 }
+      if (rows == 0 || $8 > worst) { worst = $8 }
+      rows++
+      printf "  %-7s %7s %7s %7s %7s %7s %7s\n", corner, $3, $4, $5, $6, $7, $8
+      next
+    }
+    { value[$2] = $3 }
+    END {
+      if (bad || rows == 0 || value["phase_spread_channels"] != rows) { exit 1 }
+      if (!number(value["phase_spread_worst_ps"]) || !number(value["phase_spread_budget_ps"])) { exit 1 }
+      if (value["phase_spread_worst_ps"] != worst) { exit 1 }
+      verdict = worst <= value["phase_spread_budget_ps"] ? "PASS" : "FAIL"
+      if (value["phase_spread_result"] != verdict) { exit 1 }
+      printf "%s %s %s %s\n", worst, value["phase_spread_budget_ps"], verdict, value["phase_spread_worst_channel"]
+    }' "$file" 2>/dev/null); then
+    echo "  MISSING or inconsistent at $corner"
+    status=1
+    return
+  fi
+  # The last line of the check is the summary
+  printf '%s\n' "$check" | sed '$d'
+  read -r worst budget verdict channel <<< "$(printf '%s\n' "$check" | tail -n 1)"
+  echo "  worst at $corner: $worst ps in channel $channel, budget $budget ps, $verdict"
+  [ "$verdict" = PASS ] || status=1
+}
+
+spread_section() {
+  echo "Sampling phase clock arrival less p x T/4 (ps)"
+  printf '  %-7s %7s %7s %7s %7s %7s %7s\n' corner channel phase0 phase1 phase2 phase3 spread
+  spread_figures slow "$spread_slow"
+  spread_figures fast "$spread_fast"
+}
+
+# The phase spread alone
+if [ "$mode" = spread ]; then
+  spread_section
+  exit $status
+fi
 
 paths() {
   local file=$1 delay=$2 count
@@ -79,6 +145,10 @@ figure "setup_slack_slow_ns" "$setup_slow"
 figure "hold_slack_fast_ns" "$hold_fast"
 figure "setup_slack_fast_ns" "$setup_fast"
 figure "hold_slack_slow_ns" "$hold_slow"
+if [ -n "$spread_slow" ]; then
+  figure "phase_spread_slow_ps" "$(timing_value "$spread_slow" phase_spread_worst_ps)"
+  figure "phase_spread_fast_ps" "$(timing_value "$spread_fast" phase_spread_worst_ps)"
+fi
 if [ "$mode" = synth ]; then
   for corner in fast slow; do
     file=$fast
@@ -122,5 +192,10 @@ paths "$slow" max
 echo
 echo "Worst hold paths at fast (slack ns, start -> end)"
 paths "$fast" min
+
+if [ -n "$spread_slow" ]; then
+  echo
+  spread_section
+fi
 
 exit $status

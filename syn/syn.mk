@@ -7,6 +7,9 @@
 #                    the port table of syn/constraint.sdc
 #   make pnr         layout of each unit in PNR_UNITS, one after the other;
 #                    make pnr-unit PNR_UNIT=<unit> lays out one
+#   make pnr-phase-spread PNR_UNIT=nbk_channel_array
+#                    clock arrival spread of the sampling phases of a
+#                    finished layout, which pnr-check also reports
 #   make gl-sim      synthesized netlist at GL_CHANNELS channels in Icarus:
 #                    bootstrap, register access and one hit over the link
 #   make gl-sim-rtl  the same test on the RTL
@@ -34,7 +37,7 @@ LEFS = $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_tech.lef \
   $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef \
   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_1024x64_c2_bm_bist.lef
 
-.PHONY: synth unit-ports pnr pnr-unit pnr-check gl-sim flow-tools
+.PHONY: synth unit-ports pnr pnr-unit pnr-check pnr-phase-spread gl-sim flow-tools
 
 flow-tools:
 	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -144,9 +147,36 @@ pnr-unit: flow-tools
 	@$(MAKE) --no-print-directory pnr-check PNR_UNIT=$(PNR_UNIT)
 
 # Routed unit at both corners: every net routed, no router DRC violation,
-# no negative slack. PNR_CHECK_SDC=syn/constraint.sdc times a finished
-# layout against constraints changed since it ran.
+# no negative slack, and in the units of PHASE_SPREAD_UNITS the sampling
+# phases' clock arrival spread within its budget. PNR_CHECK_SDC=syn/constraint.sdc
+# times a finished layout against constraints changed since it ran.
 PNR_CHECK_SDC ?= $(PNR_RESULTS)/6_final.sdc
+PHASE_SPREAD_UNITS = nbk_channel_array
+PHASE_SPREAD_FILES = $(PNR_UNIT_WORK)/phase_spread_slow.txt $(PNR_UNIT_WORK)/phase_spread_fast.txt
+
+# Phase spread of the routed unit at both corners. The script exits with 2
+# on a complete report over budget, which report.sh then fails, and with
+# anything else on a figure it could not take.
+define phase_spread_run
+	@rm -f $(PHASE_SPREAD_FILES)
+	@status=0; \
+	for corner in slow fast; do \
+	  libs="$(SLOW_LIBS)"; [ $$corner = fast ] && libs="$(FAST_LIBS)"; \
+	  TIMING_LIBS="$$libs" TIMING_DB=$(PNR_RESULTS)/6_final.odb \
+	    TIMING_SPEF=$(PNR_RESULTS)/6_final.spef TIMING_SDC=$(abspath $(PNR_CHECK_SDC)) \
+	    TIMING_CORNER=$$corner SPREAD_CHANNELS=$(PNR_UNIT_CHANNELS) \
+	    SPREAD_OUT=$(PNR_UNIT_WORK)/phase_spread_$$corner.txt \
+	    $(OPENROAD) -no_init -no_splash -exit syn/phase_spread.tcl \
+	    > $(PNR_UNIT_WORK)/phase_spread_$$corner.log 2>&1; \
+	  result=$$?; \
+	  if [ $$result -ne 0 ] && [ $$result -ne 2 ]; then \
+	    tail -n 20 $(PNR_UNIT_WORK)/phase_spread_$$corner.log; \
+	    echo "pnr: $(PNR_UNIT) FAILED in the phase spread, see $(PNR_UNIT_WORK)/phase_spread_$$corner.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+endef
 
 pnr-check:
 	@for corner in slow fast; do \
@@ -160,12 +190,33 @@ pnr-check:
 	    echo "pnr: $(PNR_UNIT) FAILED in timing, see $(PNR_UNIT_WORK)/sta_$$corner.log"; exit 1; \
 	  fi; \
 	done
+ifneq ($(filter $(PNR_UNIT),$(PHASE_SPREAD_UNITS)),)
+	$(phase_spread_run)
+endif
 	@syn/report.sh pnr $(PNR_UNIT_WORK)/logs/ihp-sg13g2/$(PNR_UNIT)/base/5_2_route.log \
 	  $(PNR_UNIT_WORK)/timing_slow.txt $(PNR_UNIT_WORK)/timing_fast.txt $(PNR_UNIT_WORK)/run.txt \
+	  $(if $(filter $(PNR_UNIT),$(PHASE_SPREAD_UNITS)),$(PHASE_SPREAD_FILES)) \
 	  > $(PNR_UNIT_WORK)/report.txt; \
 	status=$$?; cat $(PNR_UNIT_WORK)/report.txt; \
 	if [ $$status -ne 0 ]; then echo "pnr: $(PNR_UNIT) FAILED"; exit 1; fi; \
 	echo "pnr: $(PNR_UNIT) passed"
+
+# The phase spread alone, on a finished layout
+pnr-phase-spread:
+	@if [ -z "$(filter $(PNR_UNIT),$(PHASE_SPREAD_UNITS))" ]; then \
+	  echo "pnr-phase-spread: FAILED, $(PNR_UNIT) has no sampling phases"; exit 1; \
+	fi
+	@for file in 6_final.odb 6_final.spef; do \
+	  if [ ! -s $(PNR_RESULTS)/$$file ]; then \
+	    echo "pnr-phase-spread: FAILED, no $(PNR_RESULTS)/$$file"; exit 1; \
+	  fi; \
+	done
+	@echo "pnr-phase-spread: $(PNR_UNIT) with NUM_CHANNELS=$(PNR_UNIT_CHANNELS)"
+	$(phase_spread_run)
+	@syn/report.sh spread $(PHASE_SPREAD_FILES) > $(PNR_UNIT_WORK)/phase_spread.txt; \
+	status=$$?; cat $(PNR_UNIT_WORK)/phase_spread.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr-phase-spread: $(PNR_UNIT) FAILED"; exit 1; fi; \
+	echo "pnr-phase-spread: $(PNR_UNIT) passed, report in $(PNR_UNIT_WORK)/phase_spread.txt"
 
 # Gate-level simulation
 # The same testbench runs on the RTL with gl-sim-rtl, which is quicker to
