@@ -29,17 +29,9 @@ read_db $::env(TIMING_DB)
 read_sdc $::env(TIMING_SDC)
 set_propagated_clock [all_clocks]
 
-# CTS names the phase trees' buffers after their clock bits, such as
-# clkbuf_0_clk_phase[0], and the database keeps those brackets bare.
-# write_spef escapes them and read_spef then finds neither these buffers nor
-# the parasitics of their nets, so we escape such names in memory first.
-foreach inst [[ord::get_db_block] getInsts] {
-  set name [$inst getName]
-  if {[regexp {(^|[^\\])[][]} $name]} {
-    if {![$inst rename [regsub -all {([][])} $name {\\\1}]]} {
-      fail "instance $name could not be renamed to match the SPEF"
-    }
-  }
+source [file join [file dirname [info script]] spef_names.tcl]
+if {[catch nbk_escape_instance_brackets message]} {
+  fail $message
 }
 read_spef $::env(TIMING_SPEF)
 

@@ -10,6 +10,8 @@ if {$routed} {
   read_db $::env(TIMING_DB)
   read_sdc $::env(TIMING_SDC)
   set_propagated_clock [all_clocks]
+  source [file join [file dirname [info script]] spef_names.tcl]
+  nbk_escape_instance_brackets
   read_spef $::env(TIMING_SPEF)
 } else {
   foreach lef $::env(TIMING_LEFS) {
