@@ -8,7 +8,9 @@
 #   make pnr         layout of each unit in PNR_UNITS, one after the other;
 #                    make pnr-unit PNR_UNIT=<unit> lays out one
 #   make gl-sim      synthesized netlist at GL_CHANNELS channels in Icarus:
-#                    bootstrap, register access and one hit over the link
+#                    bootstrap, register access and one hit over the link,
+#                    then fine time put in force by a sync and one hit with
+#                    fine time, with the three phases running throughout
 #   make gl-sim-rtl  the same test on the RTL
 #
 # FLOW_HOME names OpenROAD-flow-scripts' flow folder and PDK_ROOT holds

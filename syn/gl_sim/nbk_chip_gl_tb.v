@@ -11,6 +11,10 @@ module nbk_chip_gl_tb;
   parameter [7:0] ADC_VALUE = 8'h9D;
   parameter integer ADC_CYCLES = 4;
   parameter real DISC_OFFSET = 3.3;
+  parameter [7:0] FINE_ADC_VALUE = 8'h5A;
+  parameter real FINE_OFFSET = 9.8;
+  parameter [31:0] FINE_SYNC_BASE = 32'h00A0_0000;
+  parameter [6:0] SYNC_SEQUENCE = 7'd1;
   parameter integer HIT_WAIT_CYCLES = 2000;
   parameter integer TAIL_CYCLES = 400;
   parameter integer WATCHDOG_CYCLES = 12000;
@@ -31,6 +35,7 @@ module nbk_chip_gl_tb;
   localparam [7:0] TIME = 8'h1E;
   localparam [7:0] SCRATCH = 8'h1F;
   localparam [7:0] UNLISTED = 8'h2E;
+  localparam [7:0] SYNC_BASE = 8'h39;
 
   // Register reset values and the values we write
   localparam [31:0] ID_CODE_VALUE = 32'h4E424B01;
@@ -38,13 +43,14 @@ module nbk_chip_gl_tb;
   localparam [31:0] ROUTE_SELECTED = 32'h4000 | (LINK_PORT << 12) | ROUTE_MASK;
   localparam [31:0] SCRATCH_VALUE = 32'hA53C_0FF1;
   localparam [31:0] STREAMING_SELF = 32'h4;
+  localparam [31:0] MODE_FINE = 32'h40;
+  localparam [31:0] MODE_FINE_ACTIVE = 32'h80;
   localparam [31:0] ONE_CHANNEL = 32'd1 << CHANNEL;
   localparam [7:0] PULSE_LEVEL = 8'h6B;
 
   reg                   clk;
+  reg  [           2:0] clk_phase;
   reg                   rst_n;
-  // Fine time stays off in this test, so the phases are held low
-  wire [           2:0] clk_phase = 3'b000;
   reg  [  CHANNELS-1:0] disc;
   reg  [  CHANNELS-1:0] adc_done;
   reg  [CHANNELS*8-1:0] adc_code;
@@ -78,8 +84,42 @@ module nbk_chip_gl_tb;
       .fe_test_pulse_level(fe_test_pulse_level)
   );
 
+  localparam real CLK_PERIOD = 15.625;
+
   initial clk = 1'b0;
-  always #7.8125 clk = ~clk;
+  always #(CLK_PERIOD / 2.0) clk = ~clk;
+
+  // Phases
+  // clk_phase[p-1] is clk delayed by p quarters of a period, where an ideal
+  // DLL puts it. The delay is a transport delay, because an inertial one of
+  // half a period or more would swallow every pulse.
+  initial clk_phase = 3'b000;
+
+  genvar phase;
+  generate
+    for (phase = 1; phase <= 3; phase = phase + 1) begin : phases
+      always @(clk) clk_phase[phase-1] <= #(phase * CLK_PERIOD / 4.0) clk;
+    end
+  endgenerate
+
+  // Sampling instants as generated
+  // At edge n + 1 the window of cycle n is complete: the rising edges of
+  // phases 1 to 3 in cycle n and edge n + 1 itself, samples 0 to 3.
+  real window_time  [0:3];
+  real window_start = 0.0;
+  real phase_rise   [1:3];
+
+  always @(posedge clk_phase[0]) phase_rise[1] = $realtime;
+  always @(posedge clk_phase[1]) phase_rise[2] = $realtime;
+  always @(posedge clk_phase[2]) phase_rise[3] = $realtime;
+
+  always @(posedge clk) begin
+    window_time[0] = phase_rise[1];
+    window_time[1] = phase_rise[2];
+    window_time[2] = phase_rise[3];
+    window_start   = window_time[3];
+    window_time[3] = $realtime;
+  end
 
   // Cycle k starts at rising edge k. Everything in the testbench acts and
   // samples at the falling edge, where edge_count is k.
@@ -129,7 +169,6 @@ module nbk_chip_gl_tb;
   integer        expected = 0;
   integer        checked = 0;
   integer        time_index = -1;
-  integer        hit_index = -1;
 
   function [63:0] command_packet;
     input [6:0] chip;
@@ -157,16 +196,32 @@ module nbk_chip_gl_tb;
     end
   endfunction
 
+  // An untagged single-sample hit. Its fine time goes in bits [11:10],
+  // which are 0 in the release format.
   function [63:0] hit_packet;
     input [6:0] chip;
     input [5:0] channel;
     input [23:0] stamp;
     input [7:0] code;
+    input [1:0] fine;
     reg [63:0] bits;
     begin
-      bits = {5'd0, chip, channel, stamp, code, 2'd0, 1'b0, 3'd0, 8'h00};
+      bits = {5'd0, chip, channel, stamp, code, 2'd0, fine, 2'd0, 8'h00};
       bits[7:0] = packet_crc(2'd1, bits);
       hit_packet = bits;
+    end
+  endfunction
+
+  function [63:0] sync_marker_packet;
+    input [6:0] chip;
+    input [31:0] jump;
+    input [6:0] sequence_number;
+    input [1:0] epoch;
+    reg [63:0] bits;
+    begin
+      bits = {5'd0, chip, 3'd1, jump, sequence_number, epoch, 8'h00};
+      bits[7:0] = packet_crc(2'd0, bits);
+      sync_marker_packet = bits;
     end
   endfunction
 
@@ -304,9 +359,11 @@ module nbk_chip_gl_tb;
   end
 
   // Converters
-  // Only our channel may start, once, three cycles after the cycle of its
-  // discriminator edge. The answer comes ADC_CYCLES after the start.
+  // Only our channel may start, once per hit, three cycles after the cycle
+  // of its discriminator edge. The answer comes ADC_CYCLES after the start.
   integer hit_edge = -1;
+  integer hits = 0;
+  reg [7:0] adc_value = ADC_VALUE;
   integer adc_starts = 0;
   integer adc_start_edge = -1;
   integer adc_done_edge = -1;
@@ -318,7 +375,7 @@ module nbk_chip_gl_tb;
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         if (adc_start[channel] === 1'b1) begin
           adc_starts = adc_starts + 1;
-          if (channel != CHANNEL || adc_starts > 1 || hit_edge < 0 ||
+          if (channel != CHANNEL || adc_starts > hits || hit_edge < 0 ||
               edge_count != hit_edge + 3) begin
             errors = errors + 1;
             $display("ERROR adc_start of channel %0d at edge %0d, expected channel %0d at %0d",
@@ -330,7 +387,7 @@ module nbk_chip_gl_tb;
       end
       if (edge_count == adc_done_edge) begin
         adc_done[CHANNEL] = 1'b1;
-        adc_code[8*CHANNEL+:8] = ADC_VALUE;
+        adc_code[8*CHANNEL+:8] = adc_value;
       end
     end
   end
@@ -375,10 +432,43 @@ module nbk_chip_gl_tb;
     check_code(1'b0, 8'hEB, 1'b1, 10'b1101001000);
   end
 
+  // The last expected packet is the hit of the edge in cycle hit_edge
+  task wait_for_hit;
+    input integer hit_stamp;
+    integer index;
+    begin
+      index = expected - 1;
+      while (checked < expected && edge_count < hit_edge + HIT_WAIT_CYCLES) @(negedge clk);
+      if (checked < expected) begin
+        errors = errors + 1;
+        $display("ERROR no hit packet %0d cycles after the discriminator edge", HIT_WAIT_CYCLES);
+      end
+      $display("hit: channel %0d, edge in cycle %0d, stamp %0d, adc_start at %0d, adc_done at %0d",
+               CHANNEL, hit_edge, hit_stamp, adc_start_edge, adc_done_edge);
+      $display("hit packet expected SOP %02h bytes %016h", K_SOP_HIT, expected_bits[index]);
+      if (port[LINK_PORT].rx.packets > index) begin
+        $display("hit packet seen     SOP %02h bytes %016h at edge %0d, %0d cycles after the edge",
+                 port[LINK_PORT].rx.packet_kind[index] == 2'd1 ? K_SOP_HIT :
+                 port[LINK_PORT].rx.packet_kind[index] == 2'd2 ? K_SOP_TAG : K_SOP_CTRL,
+                 port[LINK_PORT].rx.packet_bits[index], port[LINK_PORT].rx.packet_edge[index],
+                 port[LINK_PORT].rx.packet_edge[index] - hit_edge);
+      end
+    end
+  endtask
+
   // Test sequence
+  localparam real FINE_MARGIN = 0.5;
+
   integer port_index;
   integer bootstrap_cycles;
   integer stamp;
+  integer sync_arrival;
+  reg     [31:0] jump;
+  real           fine_edge_time;
+  real           closest;
+  real           distance;
+  integer        fine_q;
+  integer        sample;
 
   initial begin
     rst_n    = 1'b0;
@@ -432,36 +522,93 @@ module nbk_chip_gl_tb;
     // the stamp
     repeat (16) @(negedge clk);
     hit_edge = edge_count + 1;
+    hits = hits + 1;
     stamp = hit_edge - first_cycle;
-    hit_index = expected;
-    expect_packet(2'd1, hit_packet(NEW_ID, CHANNEL, stamp, ADC_VALUE), ~64'd0, -1);
+    expect_packet(2'd1, hit_packet(NEW_ID, CHANNEL, stamp, ADC_VALUE, 2'd0), ~64'd0, -1);
     @(posedge clk);
     #(DISC_OFFSET);
     disc[CHANNEL] = 1'b1;
     repeat (4) @(negedge clk);
     disc[CHANNEL] = 1'b0;
+    wait_for_hit(stamp);
 
-    while (checked < expected && edge_count < hit_edge + HIT_WAIT_CYCLES) @(negedge clk);
-    if (checked < expected) begin
+    // Fine time
+    // The MODE write reply still shows fine_active clear. The SYNC goes out
+    // after that reply, so the write was executed well over four cycles
+    // before the load.
+    access(NEW_ID, 1'b1, SYNC_BASE, FINE_SYNC_BASE, FINE_SYNC_BASE, 1'b0);
+    access(NEW_ID, 1'b1, MODE, STREAMING_SELF | MODE_FINE, STREAMING_SELF | MODE_FINE, 1'b0);
+    wait_for_packets();
+    ctl_tx.send_sync(SYNC_SEQUENCE);
+    while (ctl_tx.sync_edge < 0) @(negedge clk);
+
+    // The SYNC's age is its correction of 0 plus the port's effective delay,
+    // which is 0 with no probe taken and no picker move on our ideal line.
+    // From the load on, cycle k therefore has tile time
+    // FINE_SYNC_BASE + k - a, where a is the SYNC's arrival edge.
+    sync_arrival = ctl_tx.sync_edge;
+    jump = FINE_SYNC_BASE + first_cycle - sync_arrival;
+    expect_packet(2'd0, sync_marker_packet(NEW_ID, jump, SYNC_SEQUENCE, 2'd1), ~64'd0, -1);
+    wait_for_packets();
+    $display("sync: arrival edge %0d, jump %08h, marker in at edge %0d", sync_arrival, jump,
+             port[LINK_PORT].rx.packet_edge[expected-1]);
+    access(NEW_ID, 1'b0, MODE, 32'd0, STREAMING_SELF | MODE_FINE | MODE_FINE_ACTIVE, 1'b0);
+    wait_for_packets();
+
+    // Fine-time hit
+    // An edge that coincides with a sampling instant may be taken on either
+    // side of it, so we keep the edge at least FINE_MARGIN from every
+    // instant. The expected q then has one value, at zero delay and with
+    // the setup and hold window of real sampling flops alike.
+    repeat (16) @(negedge clk);
+    @(posedge clk);
+    #(FINE_OFFSET);
+    disc[CHANNEL] = 1'b1;
+    fine_edge_time = $realtime;
+    hit_edge = edge_count;
+    hits = hits + 1;
+    adc_value = FINE_ADC_VALUE;
+    while (edge_count != hit_edge + 1) @(negedge clk);
+
+    // q is the first sample of the window that comes after the edge
+    fine_q = -1;
+    closest = fine_edge_time - window_start;
+    for (sample = 3; sample >= 0; sample = sample - 1) begin
+      if (window_time[sample] > fine_edge_time) fine_q = sample;
+      distance = window_time[sample] - fine_edge_time;
+      if (distance < 0.0) distance = -distance;
+      if (distance < closest) closest = distance;
+    end
+    $display("fine hit: edge at %0.3f ns in cycle %0d, samples at %0.3f %0.3f %0.3f %0.3f ns",
+             fine_edge_time - window_start, hit_edge, window_time[0] - window_start,
+             window_time[1] - window_start, window_time[2] - window_start,
+             window_time[3] - window_start);
+    $display("fine hit: q %0d, %0.3f ns from the nearest sampling instant", fine_q, closest);
+    if (window_time[0] <= window_start || window_time[1] <= window_time[0] ||
+        window_time[2] <= window_time[1] || window_time[3] <= window_time[2]) begin
       errors = errors + 1;
-      $display("ERROR no hit packet %0d cycles after the discriminator edge", HIT_WAIT_CYCLES);
+      $display("ERROR fine hit: sampling instants out of order");
     end
-    $display("hit: channel %0d, edge in cycle %0d, stamp %0d, adc_start at %0d, adc_done at %0d",
-             CHANNEL, hit_edge, stamp, adc_start_edge, adc_done_edge);
-    $display("hit packet expected SOP %02h bytes %016h", K_SOP_HIT, expected_bits[hit_index]);
-    if (port[LINK_PORT].rx.packets > hit_index) begin
-      $display("hit packet seen     SOP %02h bytes %016h at edge %0d, %0d cycles after the edge",
-               port[LINK_PORT].rx.packet_kind[hit_index] == 2'd1 ? K_SOP_HIT :
-               port[LINK_PORT].rx.packet_kind[hit_index] == 2'd2 ? K_SOP_TAG : K_SOP_CTRL,
-               port[LINK_PORT].rx.packet_bits[hit_index], port[LINK_PORT].rx.packet_edge[hit_index],
-               port[LINK_PORT].rx.packet_edge[hit_index] - hit_edge);
+    if (window_start > fine_edge_time || fine_q < 0 || closest < FINE_MARGIN) begin
+      errors = errors + 1;
+      $display("ERROR fine hit: edge outside its window or within %0.3f ns of an instant",
+               FINE_MARGIN);
     end
+    stamp = FINE_SYNC_BASE + hit_edge - sync_arrival;
+    expect_packet(2'd1, hit_packet(NEW_ID, CHANNEL, stamp, FINE_ADC_VALUE, fine_q[1:0]), ~64'd0,
+                  -1);
+
+    // disc falls at a falling edge of clk, where phase 2 samples it. Only
+    // the rising edge decides the hit and its q, so either value is fine.
+    repeat (3) @(negedge clk);
+    disc[CHANNEL] = 1'b0;
+    wait_for_hit(stamp);
 
     // Quiet tail
     repeat (TAIL_CYCLES) @(negedge clk);
-    if (adc_starts != 1) begin
+    if (adc_starts != hits) begin
       errors = errors + 1;
-      $display("ERROR %0d conversions started, expected 1", adc_starts);
+      $display("ERROR %0d conversions started, expected %0d", adc_starts, hits);
     end
 
     for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin

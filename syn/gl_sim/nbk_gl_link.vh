@@ -142,3 +142,10 @@ function [7:0] packet_crc;
   input [63:0] packet;
   packet_crc = crc8_58({kind, packet[63:8]});
 endfunction
+
+// A field group's CRC over {K byte, d0, d1, d2}. Leading zeros leave a CRC
+// with initial value 0 unchanged, so the packet CRC's loop serves.
+function [7:0] group_crc;
+  input [31:0] group;
+  group_crc = crc8_58({26'd0, group});
+endfunction

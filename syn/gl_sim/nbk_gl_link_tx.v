@@ -41,9 +41,26 @@ module nbk_gl_link_tx #(
     end
   endtask
 
+  // Sync group, with the edge at which the chip first sees its K-character.
+  // It goes out between packets, with correction 0 and the flow-control bit
+  // at XON.
+  reg            sync_pending = 1'b0;
+  reg     [31:0] sync_group;
+  integer        sync_edge = -1;
+
+  task send_sync;
+    input [6:0] sequence_number;
+    begin
+      sync_group   = {K_SYNC, 16'd0, 1'b0, sequence_number};
+      sync_pending = 1'b1;
+      sync_edge    = -1;
+    end
+  endtask
+
   // Character choice
   // A XON is sent after 127 other characters, as the specification asks
-  // of every transmitter, even though our receive state never changes.
+  // of every transmitter, even though our receive state never changes. A
+  // started field group finishes first.
   reg     [ 8:0] char;
   reg            disparity = 1'b0;
   reg     [10:0] coded;
@@ -51,11 +68,21 @@ module nbk_gl_link_tx #(
   integer        bit_index = 0;
   integer        since_flow = 0;
   integer        packet_bytes = -1;
+  integer        group_bytes = -1;
 
   task next_char;
     input integer first_edge;
     begin
-      if (since_flow >= 127) begin
+      if (group_bytes >= 0) begin
+        since_flow = since_flow + 1;
+        if (group_bytes < 3) begin
+          char        = {1'b0, sync_group[8*(2-group_bytes)+:8]};
+          group_bytes = group_bytes + 1;
+        end else begin
+          char        = {1'b0, group_crc(sync_group)};
+          group_bytes = -1;
+        end
+      end else if (since_flow >= 127) begin
         char       = {1'b1, K_XON};
         since_flow = 0;
         xons       = xons + 1;
@@ -69,6 +96,11 @@ module nbk_gl_link_tx #(
             packet_bytes    = -1;
             sent            = sent + 1;
           end
+        end else if (chars >= LEAD_CHARS && sync_pending) begin
+          char         = {1'b1, K_SYNC};
+          sync_edge    = first_edge;
+          sync_pending = 1'b0;
+          group_bytes  = 0;
         end else if (chars >= LEAD_CHARS && sent < queued && !far_xoff) begin
           case (queue_kind[sent])
             2'd0:    char = {1'b1, K_SOP_CTRL};
