@@ -592,9 +592,13 @@ test or a weakness, with its reason.
   collector and the packet builder keep their earlier layouts, whose
   budgets did not change.
 - `make gl-sim` sends one single-sample hit on one channel through the
-  synthesis netlist with zero delays (`-gno-specify`). Sync, triggers,
-  probes, failover, forwarding and multi-sample hits are not run at gate
-  level, and no timing is checked there.
+  synthesis netlist with zero delays (`-gno-specify`), then one sync that
+  turns fine time on and one fine-time hit with *q* = 2 on channel 5.
+  Triggers, probes, failover, forwarding, multi-sample hits, the other
+  values of *q* and the code-density counters are not run at gate level,
+  and no timing is checked there. The rule that a `MODE.fine` write takes
+  effect at the first sync load four or more cycles later is checked there
+  only as off in the write's reply and on after the sync marker.
 - The merge's low-water mark trails `now - HORIZON` by up to five cycles on
   a quiet chip, because the bound at the top of the merge tree is the release
   key of the cycle its pair registers were loaded. It is never newer than
