@@ -18,14 +18,15 @@ is written in Verilog-2005 for IHP SG13G2 at 64 MHz.
 
 ## Release 1.0
 
-This tree is release 1.0 of the digital half. It has every feature of the
+Release 1.0 of the digital half is tagged `v1.0`. It has every feature of the
 first release in RTL, each tested on the tile against the reference model:
 all readout modes and trigger sources, the hit path from the channels to
 the packet builder, the four-port link layer with its test modes, the
 router with ordered route change and failover, the timing unit's sync,
 trigger and probe handling, and the register file with its counters. The
 later work (fine time, delta-coded stamps, two upstream links, waveform
-sampling and triplicated configuration) is not in it.
+sampling and triplicated configuration) is not in it. This tree adds fine
+time to it (see below).
 
 Release 1.0 contains the RTL, the interface specification, the design
 notes, the design review, the testbench with its reference model and
@@ -57,6 +58,38 @@ route protocol model is described in `doc/route_model.rst`. Software sees
 the block through `include/nbk_regs.h`. The test plan with its cover
 points is `doc/test_plan.rst`.
 
+## Fine time
+
+Fine time gives each hit's time to a quarter tick (3.906 ns). The analog
+half's DLL delivers three more phases of `clk` on `clk_phase[2:0]`, a
+quarter, a half and three quarters of a period late. Each channel samples
+its discriminator on all four phases in `nbk_fine_sampler`, and the
+position of the first high sample of the four gives the fine time *q*
+(0 to 3). The edge and its coarse stamp still come from phase 0 alone, so
+a stopped, stuck or missing phase can spoil *q* but never makes or loses a
+hit. Fine time is off after reset, and then every packet, register and
+cycle is that of release 1.0.
+
+`MODE.fine` (bit 6) is written like any other field but takes effect at the
+next sync load, with the new epoch, so every hit of an epoch has one format
+and the sync marker shows the change. `MODE.fine_active` (bit 7) reads the
+value in force. The merge orders by epoch, stamp, *q* and channel. A hit
+packet stamped with fine time carries *q* in bits that its layout frees.
+Only sample 0 of a tagged hit is tagged, and its later samples leave as
+untagged packets with their index. A cross-triggered hit takes the *q* of
+the edge that fanned out, a forced hit has *q* = 0 and an injected hit the
+value in `INJ_CODE.fine`. Four 32-bit code-density counters
+(`FINE_COUNT0` to `FINE_COUNT3`, selected by `FINE_SELECT`) count own-edge
+hits by *q*, for one channel or all, so that software can measure each bin.
+The interface specification (Fine time, Fine-time mode, Hit packet with fine
+time, Code-density counters) gives the rules, and the design review's rows
+F1 to F4 the faults found in the plan.
+
+After CTS the flow adds a buffer chain at each phase pin, because CTS
+balances each clock tree on its own and the phase trees of a few dozen
+sinks would otherwise reach the sampling flops about 0.85 ns before the tree
+of `clk`.
+
 ## Features
 
 - Leading-edge stamps on the 32-bit tile time, exact across wrap and sync,
@@ -80,6 +113,8 @@ points is `doc/test_plan.rst`.
   first-copy acceptance and forwarding.
 - Register file with counters, the default-ID bootstrap and the flat
   front-end configuration bus.
+- Fine time to a quarter tick from four-phase sampling of each
+  discriminator, with code-density counters for calibration.
 
 ## Layout
 
