@@ -282,55 +282,133 @@ endtask
 // Code-density counters with cross, forced and injected hits mixed in
 // -------------------------------------------------------------------
 
-task automatic fine_count_round(logic [31:0] mode, string what);
+localparam logic [31:0] FINE_PERIOD = 32'd8192;
+localparam logic [31:0] FINE_ALL_SOURCES = MODE_SELF | MODE_CROSS | MODE_PERIODIC | MODE_INJECTION |
+                                           MODE_FINE;
+
+// Chips 0 and 2 count every channel in round 0, chips 1 and 3 in round 1.
+// The others count one channel, the injected channel 2 on chip 1 in round 0
+// and on chip 0 in round 1.
+function automatic logic [31:0] fine_selection(int k, int round);
+  return ((k + round) % 2 == 0) ? 32'h100 : 32'((k + 1 + round) % NCH);
+endfunction
+
+task automatic write_fine_selection(int round);
+  /*verilator no_inline_task*/
+  foreach (bfs_order[i])
+    write_reg(bfs_order[i], NBK_REG_FINE_SELECT, fine_selection(bfs_order[i], round));
+endtask
+
+// MODE on every chip, each write followed by a TIME read on its path. A chip
+// executes its commands in order, so the read's tile time closes the cycles
+// in which the write may have run, however long the replies then wait behind
+// hit packets on their way to the controller.
+task automatic write_mode_timed(logic [31:0] mode, string what);
+  /*verilator no_inline_task*/
+  command_t commands [$];
+  longint sent = now_edge();
+  foreach (bfs_order[i]) begin
+    commands.push_back(make_cmd(bfs_order[i], 1, NBK_REG_MODE, mode));
+    commands.push_back(make_cmd(bfs_order[i], 0, NBK_REG_TIME, 0));
+  end
+  run_commands(commands);
+  for (int i = 0; i + 1 < commands.size(); i += 2) begin
+    automatic int k = commands[i].k;
+    automatic bit known;
+    automatic longint executed = model.cycle_of_time(k, commands[i + 1].value,
+                                                     commands[i + 1].reply_when, known);
+    check(commands[i].ok && !commands[i].error && commands[i].value[6:0] == mode[6:0],
+          $sformatf("%s: chip %0d MODE write of %08h replied %08h", what, k, mode,
+                    commands[i].value));
+    check_fine_active(k, commands[i].value, what);
+    check(commands[i + 1].ok && known && executed >= sent && executed <= commands[i + 1].reply_when,
+          $sformatf("%s: chip %0d TIME %08h read after the MODE write is outside cycles %0d to %0d",
+                    what, k, commands[i + 1].value, sent, commands[i + 1].reply_when));
+    model.note_mode(k, mode, sent, executed);
+  end
+endtask
+
+// Forced hits fill 8 channels on each of the 4 chips at every firing, which
+// is more than the root link carries in 8,192 cycles, so the periodic source
+// is on for one or two firings only. Its MODE writes come just after a
+// firing and are executed long before the next one.
+task automatic fine_count_round(logic [31:0] mode, int round, int edges, string what);
   /*verilator no_inline_task*/
   longint first;
-  // Just after a periodic firing, so that none comes while MODE may be changing
-  wait_tile_phase(32'd8192, 32'd16);
-  write_mode_all(mode, what);
+  wait_tile_phase(FINE_PERIOD, 32'd16);
+  write_mode_timed(mode, what);
   model.start_window();
-  first = now_edge() + 200;
   if (mode & MODE_INJECTION) begin
-    configure_all(NBK_REG_INJ_TIME, model.tile_time(ROOT, first + 6000, known_dummy, epoch_dummy));
-    first = now_edge() + 200;
+    automatic longint inject_at = now_edge() + 6000;
+    write_all(NBK_REG_INJ_TIME, model.tile_time(ROOT, inject_at, known_dummy, epoch_dummy));
+    check(now_edge() + 1000 < inject_at,
+          $sformatf("%s: INJ_TIME written at cycle %0d, too close to the injection at %0d", what,
+                    now_edge(), inject_at));
   end
-  random_hits(40, first, 12000);
-  wait_cycles(12500);
+  first = now_edge() + 200;
+
+  // Random edges, and every bin in turn on one channel of each chip
+  random_hits(edges, first, 9000);
+  for (int k = 0; k < CHIPS; k++) begin
+    automatic logic [31:0] selection = fine_selection(k, round);
+    automatic int channel = selection[8] ? (k + 3) % NCH : int'(selection[5:0]);
+    for (int i = 0; i < 8; i++)
+      disc_pulse(k, channel, first + 400 + 1100 * longint'(i), offset_in_bin(i % 4));
+  end
+  while (now_edge() < first + 9300) @(posedge clk);
+
+  if (mode & MODE_PERIODIC) begin
+    wait_tile_phase(FINE_PERIOD, 32'd16);
+    write_mode_timed(mode & ~MODE_PERIODIC, what);
+  end
   drain();
   check(compare_all(what) >= CHIPS * 40, $sformatf("%s: too few records checked", what));
   no_error_reports(what);
   check_fine_counts(what);
 endtask
 
+// Own-edge hits in every bin of every chip, as the model counts them
+function automatic void check_every_bin_counted(string what);
+  for (int k = 0; k < CHIPS; k++)
+    for (int q = 0; q < 4; q++)
+      check(model.fine_counts[k][q] > 0,
+            $sformatf("%s: the model counts no own-edge hit with fine time %0d on chip %0d", what,
+                      q, k));
+endfunction
+
 task automatic test_fine_code_density();
   /*verilator no_inline_task*/
-  int total = 0;
+  int counts_before [CHIPS][4];
   bring_up();
   enable_own_channels();
-  configure_all(NBK_REG_PERIOD, 32'd8192);
+  configure_all(NBK_REG_PERIOD, FINE_PERIOD);
   configure_all(NBK_REG_INJ_MASK_LO, 32'h0000_0024);
   configure_all(NBK_REG_INJ_CODE, 32'h0000_02A5);
-  // Chips 0 and 2 count every channel, chips 1 and 3 one channel
-  foreach (bfs_order[i]) begin
-    automatic int k = bfs_order[i];
-    write_reg(k, NBK_REG_FINE_SELECT, (k % 2) ? 32'(k + 1) : 32'h100);
-  end
+  // Chip 3 takes two samples a hit, which count once
+  write_reg(3, NBK_REG_SAMPLES, 32'd1);
+  write_fine_selection(0);
   fine_on_at_sync(MODE_SELF);
-  fine_count_round(MODE_SELF | MODE_CROSS | MODE_PERIODIC | MODE_INJECTION | MODE_FINE,
-                   "code density, mixed sources");
-  for (int k = 0; k < CHIPS; k++)
-    for (int q = 0; q < 4; q++) total += model.fine_counts[k][q];
-  check(total > 0, "code density: the model counts no own-edge hit");
+  fine_count_round(FINE_ALL_SOURCES, 0, 12, "code density, mixed sources");
+  check_every_bin_counted("code density, mixed sources");
 
-  // Clear, then the other selection
+  // A new selection keeps the counts, the clear action empties them
+  write_fine_selection(1);
+  check_fine_counts("code density, selection changed");
   foreach (bfs_order[i]) write_reg(bfs_order[i], NBK_REG_ACTION, 32'h10);
   check_fine_counts("code density, cleared");
-  foreach (bfs_order[i]) begin
-    automatic int k = bfs_order[i];
-    write_reg(k, NBK_REG_FINE_SELECT, (k % 2) ? 32'h100 : 32'(k + 2));
-  end
-  fine_count_round(MODE_SELF | MODE_CROSS | MODE_PERIODIC | MODE_INJECTION | MODE_FINE,
-                   "code density, other selection");
+  fine_count_round(FINE_ALL_SOURCES, 1, 12, "code density, other selection");
+  check_every_bin_counted("code density, other selection");
+
+  // With the self source off a channel takes the fan-out of its own edge,
+  // which never counts
+  for (int k = 0; k < CHIPS; k++)
+    for (int q = 0; q < 4; q++) counts_before[k][q] = model.fine_counts[k][q];
+  fine_count_round(MODE_CROSS | MODE_FINE, 1, 6, "code density, cross only");
+  for (int k = 0; k < CHIPS; k++)
+    for (int q = 0; q < 4; q++)
+      check(model.fine_counts[k][q] == counts_before[k][q],
+            $sformatf("code density, cross only: the model counted a hit on chip %0d in bin %0d",
+                      k, q));
 endtask
 
 // -------------------------------------------------------------------
@@ -385,6 +463,154 @@ task automatic test_fine_sync_2x2();
   no_error_reports("sync 2x2");
 endtask
 
+// -------------------------------------------------------------------
+// Fine time across the 2^32 wrap, a 2^24 marker and a sync with hits in flight
+// -------------------------------------------------------------------
+
+// Every channel of every chip one tick before, on and after cycle `at`, in
+// bins that differ from channel to channel and from chip to chip
+task automatic fine_pulses_around(longint at);
+  /*verilator no_inline_task*/
+  for (int k = 0; k < CHIPS; k++)
+    for (int c = 0; c < NCH; c++)
+      disc_pulse(k, c, at - 1 + longint'(c % 3), offset_in_bin((c + k) % 4));
+endtask
+
+// Hits of every fine time on the tile with stamp[23:0] FFFFFF and with 000000
+function automatic void check_bins_around(string what);
+  int below [4] = '{0, 0, 0, 0};
+  int above [4] = '{0, 0, 0, 0};
+  for (int k = 0; k < CHIPS; k++)
+    foreach (model.seen[k][i]) begin
+      automatic record_t r = model.seen[k][i];
+      automatic nbk_tile_model::hit_fields_t fields;
+      if (r.kind == NBK_KIND_CTRL) continue;
+      fields = model.parse_hit(r, 1);
+      if (fields.sample != 0) continue;
+      if (fields.stamp == 24'hFF_FFFF) below[fields.q]++;
+      if (fields.stamp == 24'h00_0000) above[fields.q]++;
+    end
+  for (int q = 0; q < 4; q++)
+    check(below[q] > 0 && above[q] > 0,
+          $sformatf("%s: %0d hits with fine time %0d one tick below the multiple and %0d on it",
+                    what, below[q], q, above[q]));
+  $display("%s: hits by fine time one tick below the multiple %0d %0d %0d %0d, on it %0d %0d %0d %0d",
+           what, below[0], below[1], below[2], below[3], above[0], above[1], above[2], above[3]);
+endfunction
+
+// HORIZON at 2000 lets more than four hits of a channel wait, so a drop run
+// can come. Its error reports must add up to the model's events.
+task automatic fine_wrap_window_end(string what, logic [31:0] multiple);
+  /*verilator no_inline_task*/
+  drain();
+  wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
+  check(compare_all(what) >= CHIPS * 20, $sformatf("%s: too few records checked", what));
+  for (int k = 0; k < CHIPS; k++) model.check_error_reports(k, what);
+  check_marker_position(what, multiple);
+  check_bins_around(what);
+endtask
+
+// The tile time passes `multiple` 6,000 cycles after the new time base is trusted
+task automatic fine_wrap_crossing(logic [31:0] multiple, string what);
+  /*verilator no_inline_task*/
+  longint at;
+  model.start_window();
+  sync_from_base(multiple - 32'(model.sync_guard + 6000));
+  at = cycle_of(multiple);
+  check(at > now_edge() + 3000, $sformatf("%s: %08h at cycle %0d is too close", what, multiple, at));
+  random_hits(8, at - 2600, 2000);
+  fine_pulses_around(at);
+  random_hits(8, at + 600, 2000);
+  while (now_edge() < at + 2700) @(posedge clk);
+  fine_wrap_window_end(what, multiple);
+endtask
+
+// The edges come in the last cycles before the SYNC's commit, so their
+// stamps are in the old time base. With HORIZON at 2000 they are still in the
+// channel FIFOs when the deepest chip loads, about 1,300 cycles after the
+// commit. The new time base wraps 6,000 cycles after it is trusted.
+task automatic fine_sync_in_flight(string what);
+  /*verilator no_inline_task*/
+  longint edges;
+  longint at;
+  model.start_window();
+  write_sync_base(-32'(model.sync_guard + 6000));
+  edges = now_edge() + 100;
+  for (int k = 0; k < CHIPS; k++)
+    for (int c = 0; c < NCH; c++)
+      disc_pulse(k, c, edges - 40 + 20 * longint'(c % 3), offset_in_bin((c + 2 * k + 1) % 4));
+  while (now_edge() < edges + 2) @(posedge clk);
+  sync_tile();
+
+  at = cycle_of(32'h0);
+  check(at > now_edge() + 3000, $sformatf("%s: wrap at cycle %0d is too close", what, at));
+  random_hits(8, at - 2600, 2000);
+  fine_pulses_around(at);
+  random_hits(8, at + 600, 2000);
+  while (now_edge() < at + 2700) @(posedge clk);
+  fine_wrap_window_end(what, 32'h0);
+
+  // Every chip sent its old-epoch hits, and only those, ahead of the sync marker
+  for (int k = 0; k < CHIPS; k++) begin
+    automatic int waiting = 0;
+    automatic bit marker = 0;
+    foreach (model.seen[k][i]) begin
+      automatic record_t r = model.seen[k][i];
+      automatic nbk_tile_model::hit_fields_t fields = model.parse_hit(r, 1);
+      if (r.kind == NBK_KIND_CTRL && r.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SYNC_MARKER)
+        marker = 1;
+      else if (!marker && r.kind != NBK_KIND_CTRL && fields.sample == 0)
+        waiting++;
+    end
+    check(marker && waiting == NCH,
+          $sformatf("%s: chip %0d sent %0d hits ahead of its sync marker (%0s), expected %0d",
+                    what, k, waiting, marker ? "seen" : "not seen", NCH));
+  end
+endtask
+
+// FINE_COUNT is read only, so a write near saturation leaves the count as it is
+task automatic fine_count_writes(string what);
+  /*verilator no_inline_task*/
+  command_t commands [$];
+  foreach (bfs_order[i])
+    for (int q = 0; q < 4; q++)
+      commands.push_back(make_cmd(bfs_order[i], 1, NBK_REG_FINE_COUNT_BASE + 8'(q), 32'hFFFF_FFF0));
+  run_commands(commands);
+  foreach (commands[i]) begin
+    automatic int k = commands[i].k;
+    automatic int q = int'(commands[i].addr - NBK_REG_FINE_COUNT_BASE);
+    check(commands[i].ok && !commands[i].error &&
+          commands[i].value >= 32'(model.fine_counts[k][q]) &&
+          commands[i].value <= 32'(model.fine_counts_max[k][q]),
+          $sformatf("%s: chip %0d write of FFFFFFF0 to FINE_COUNT%0d replied %08h (error %0d), the model counts %0d to %0d",
+                    what, k, q, commands[i].value, commands[i].error, model.fine_counts[k][q],
+                    model.fine_counts_max[k][q]));
+  end
+endtask
+
+task automatic test_fine_wrap();
+  /*verilator no_inline_task*/
+  logic [31:0] multiple = {8'($urandom_range(2, 250)), 24'h0};
+  bring_up();
+  configure_all(NBK_REG_HORIZON, 32'd2000);
+  // Two samples a hit on chips 1 and 3; chips 0 and 2 count every channel
+  foreach (bfs_order[i]) begin
+    automatic int k = bfs_order[i];
+    write_reg(k, NBK_REG_SAMPLES, 32'(k % 2));
+    write_reg(k, NBK_REG_FINE_SELECT, (k % 2) ? 32'(3 * k % NCH) : 32'h100);
+  end
+  fine_on_at_sync(MODE_SELF);
+
+  fine_wrap_crossing(32'h0, "fine wrap");
+  fine_wrap_crossing(multiple, $sformatf("fine marker %08h", multiple));
+  fine_sync_in_flight("fine sync in flight");
+  expect_mode_all("fine wrap, end");
+
+  check_fine_counts("fine wrap");
+  fine_count_writes("fine wrap");
+  check_fine_counts("fine wrap, after the writes");
+endtask
+
 task automatic run_fine_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -395,6 +621,7 @@ task automatic run_fine_test(string name);
     "tile_fine_code_density": test_fine_code_density();
     "tile_fine_triggered": test_fine_triggered();
     "tile_fine_sync_2x2": test_fine_sync_2x2();
+    "tile_fine_wrap": test_fine_wrap();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

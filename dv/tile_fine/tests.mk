@@ -19,7 +19,8 @@ TEST_tile_fine_inject_order_ARGS := +seed=64 +test=tile_fine_inject_order +timeo
 
 TESTS += tile_fine_code_density
 TEST_tile_fine_code_density_BENCH := tile_2x2_8
-TEST_tile_fine_code_density_ARGS := +seed=65 +test=tile_fine_code_density +timeout=1500000
+TEST_tile_fine_code_density_ARGS := +seed=65 +test=tile_fine_code_density +timeout=2500000
+TEST_tile_fine_code_density_TIMEOUT := 1500
 
 TESTS += tile_fine_triggered
 TEST_tile_fine_triggered_BENCH := tile_2x2_8
@@ -28,3 +29,7 @@ TEST_tile_fine_triggered_ARGS := +seed=66 +test=tile_fine_triggered +timeout=150
 TESTS += tile_fine_sync_2x2
 TEST_tile_fine_sync_2x2_BENCH := tile_2x2_8
 TEST_tile_fine_sync_2x2_ARGS := +seed=67 +test=tile_fine_sync_2x2 +timeout=1000000
+
+TESTS += tile_fine_wrap
+TEST_tile_fine_wrap_BENCH := tile_2x2_8
+TEST_tile_fine_wrap_ARGS := +seed=68 +test=tile_fine_wrap +timeout=1500000
