@@ -698,16 +698,32 @@ has a lower and an upper bound.
        Channel 2 takes the fan-out. The stream must stay in order of stamp,
        fine time and channel.
    * - ``tile_fine_code_density``
-     - Self, cross, periodic forced (``PERIOD`` 8192) and injected hits
-       together, chips 0 and 2 counting every channel and chips 1 and 3
-       one channel. The counters are read, cleared, read as 0, and counted
-       again with the selections swapped.
+     - Self, cross, periodic forced (``PERIOD`` 8192, on for one or two
+       firings a round), injected (fine time 2) and, on chip 3,
+       two-sample hits together, chips 0 and 2 counting every channel and
+       chips 1 and 3 one channel. Each round adds eight own edges on one
+       channel per chip, one bin after another. ``MODE`` writes are closed
+       by a ``TIME`` read on the same path, which bounds the cycle of the
+       write for the model's periodic firings. The selection is changed
+       and the counts must be kept, then cleared and read as 0, and counted
+       again with the selections swapped. A last round with the cross
+       source alone must leave every count unchanged.
    * - ``tile_fine_triggered``
      - Triggered and combined readout with four-sample hits and fine time
        put into force by a sync, the readout phases of ``tile_triggered``.
        Their ``MODE`` writes clear ``MODE.fine``, which changes nothing
        without a sync, and the last read must show the written 0 with
        ``fine_active`` at 1.
+   * - ``tile_fine_wrap``
+     - Fine time on across the 2^32 wrap, across the 2^24 marker 0C000000
+       and across a sync loaded while hits of the old epoch in every bin
+       wait in the FIFOs (``HORIZON`` 2000), whose new time base jumps back
+       across the wrap. Hits one tick before, on and one tick after each
+       multiple. The model checks the stream at quarter-tick resolution
+       with stamps rebuilt from the markers, the marker's place, every bin
+       on both sides, the eight old-epoch hits a chip sends before the sync
+       marker, and the error reports. ``FINE_COUNT`` registers are read
+       only, so a write of FFFFFFF0 must change nothing.
    * - ``tile_fine_sync_2x2``
      - After the sync, eight edges, each at one instant on every chip,
        one bin after another. Every chip must send the same eight stamps
