@@ -210,6 +210,44 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
+Fine time:
+
+- The phase spread is measured on the channel array laid out alone at 8
+  channels, where the tree of `clk` is that unit's. In the whole chip the
+  tree of `clk` spans every unit and its insertion delay grows, while the
+  buffer chains are sized after CTS of the unit. The whole chip has not
+  been laid out, so the spread there is not known. The DLL's own phase
+  error is not in the figure either, because the constraints give the
+  phases no source latency.
+- The first layout of the channel array with the phase clocks, without the
+  buffer chains, reached the sampling flops about 0.28 ns after the ideal
+  edge on every phase tree and 1.12 to 1.27 ns after it on `clk`, a spread
+  of 0.84 to 0.99 ns at the slow corner after CTS. It was stopped there and
+  laid out again with the chains.
+- The matcher, the packet builder, the configuration unit and the timing
+  unit changed with fine time and keep their release 1.0 layouts. `make
+  synth` times them in the whole chip at 64 channels.
+- The worst setup path of `make synth` is now the phase-3 crossing in every
+  channel, from the phase-3 sampling flop into `clk` a quarter period
+  later (+3.225 ns with ideal clocks). The phase trees' skew against `clk`
+  comes out of that margin in layout.
+- Code-density counters: saturation at 2^32 - 1 is not reached in any test,
+  and a `FINE_SELECT` write within two cycles of a hit is not modelled on
+  the tile. `tile_fine_code_density` closes its `MODE` writes with a `TIME`
+  read to bound the cycle of the write. The other tile tests treat the
+  whole span up to a `MODE` write's reply as its window, which on a busy
+  tile can leave the model unable to place a periodic firing.
+- `tile_fine_wrap` assumes that its old-epoch hits still wait in the channel
+  FIFOs at the sync load, from `HORIZON` 2000 against a load at most about
+  1,300 cycles after the deepest chip's edges. That was not measured.
+- The mutant rows on fine-time lines cover the sampler, the channel's entry
+  fine time, the merge compare, the code-density sum and the packet
+  builder's tagged layout. The merge row breaks the epoch test beside the
+  fine-time compare rather than the fine time alone, and the timing unit's
+  and the matcher's fine-time lines have no row.
+- The front-end model reports an error in every cycle for a pulse asked for
+  in the past, which can make a log of gigabytes from one faulty stimulus.
+
 - The 4 x 4 tile's 50 alignment draws run as five runs of ten with their
   own seeds, like the 2 x 10 tile's, so they can take five cores. The
   earlier single run of 50 draws used one seed.
