@@ -3,3 +3,4 @@ dv/cover/nbk_link_cover.sv
 dv/cover/nbk_router_cover.sv
 dv/cover/nbk_matcher_cover.sv
 dv/cover/nbk_timing_cover.sv
+dv/cover/nbk_fine_cover.sv
