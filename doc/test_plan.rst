@@ -172,6 +172,28 @@ whether a point was reached and by which tests.
      - ``cg_packet_type.packet.time_marker`` (no point of its own)
      - ``tile_markers_reset``, registered only with ``TILE_TARGETS=1``
        because it runs about 16.8 million cycles
+   * - fine time *q* of each value in a channel FIFO entry
+     - ``cg_fine_entry.q.q0`` to ``q3`` (a hit stamped with fine time
+       written as its own entry)
+     - ``channel_fine``, ``tile_fine_stream`` and the other tile fine-time
+       tests
+   * - nonzero fine time that did not come from the channel's own edge
+     - ``cg_fine_nonzero_source.source.cross_trigger``,
+       ``cg_fine_nonzero_source.source.injection``
+     - ``channel_fine``, ``tile_fine_inject_order``
+   * - both hit packet layouts with fine time, and the continuation sample
+     - ``c_fine_hit_packet``, ``c_fine_tagged_hit_packet`` (an event taken
+       by the packet builder), ``c_fine_tagged_hit_continuation`` (a later
+       sample of a tagged fine-time hit leaving the matcher untagged)
+     - ``tile_fine_mode_switch``, ``tile_fine_triggered``, ``matcher_fine``
+   * - ``MODE.fine`` taking effect at a sync load, both ways
+     - ``c_fine_on_at_sync_load``, ``c_fine_off_at_sync_load``
+     - ``tile_fine_mode_switch``
+   * - a phase stopped high, stopped low or never started while fine time
+       is on (an edge seen while a phase has not risen for 64 cycles)
+     - ``c_fine_phase_stopped_high``, ``c_fine_phase_stopped_low``,
+       ``c_fine_phase_never_started``
+     - ``tile_fine_stopped_phase``
 
 The route points are taken when the upstream port changes. A change by a
 ``ROUTE`` write or by failover is *in flight* when the old port's

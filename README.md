@@ -245,6 +245,16 @@ Fine time:
   builder's tagged layout. The merge row breaks the epoch test beside the
   fine-time compare rather than the fine time alone, and the timing unit's
   and the matcher's fine-time lines have no row.
+- In Verilator 5.052 a covergroup that reads its module's variables reads
+  those of one instance for every instance of the module. The chip-level
+  covergroups `cg_hit_samples` and `cg_readout_source` therefore read
+  channel 0's cover module, and `cg_packet_type`, `cg_error_class`,
+  `cg_sample_index` and `cg_port_mode` one port's, in every chip bench. The
+  bins of these covergroups counted in the release figure of 71 of 71 cover
+  points were not measured as intended. A two-instance case counts 20 and 0
+  where passing the values as arguments of `sample()` gives 10 and 10. The
+  fine-time covergroups pass their values that way. The older ones have not
+  been changed, because that needs a full coverage run to check.
 - The front-end model reports an error in every cycle for a pulse asked for
   in the past, which can make a log of gigabytes from one faulty stimulus.
 
