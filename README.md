@@ -90,6 +90,14 @@ balances each clock tree on its own and the phase trees of a few dozen
 sinks would otherwise reach the sampling flops about 0.85 ns before the tree
 of `clk`.
 
+Fine time passes `make ci` with every release 1.0 test passing and
+30 new tests: the sampler benches, the fine-time tests of the
+channel, merge, matcher and configuration benches, and eight tile tests on
+the 2 x 2 tile of 8-channel chips. `make synth` and `make gl-sim` pass with
+one fine-time hit at gate level. The merge's layout passes again, and the
+channel array's meets the phase spread budget but misses hold by 0.006 ns
+(see the known issues).
+
 ## Features
 
 - Leading-edge stamps on the 32-bit tile time, exact across wrap and sync,
@@ -180,21 +188,22 @@ Verilog 13 must be on `PATH`. `.ci/run` installs the Debian packages it uses
 | layout of the timing unit (13,816 cells), with `port_up` at depth 1 and the transmitters' ready outputs at depth 2 | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells) | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns, every net routed, 0 DRC, at 25% core utilization, a placement density of 0.38 and pins on both layer pairs; the five earlier layouts at 35% and 0.48 missed setup or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_router` |
-| layout of the merge at 16 channels (24,917 cells placed) | the same | passes: setup +0.474 / +1.757 ns, hold +0.190 / +0.655 ns, every net routed, 0 DRC, with a hold repair margin of 0.35 ns for this unit; the earlier third layout missed hold by 0.015 ns on `m_rec_data` and `low_water_epoch` with the common 0.2 ns margin | `make pnr-unit PNR_UNIT=nbk_merge` |
+| layout of the merge at 16 channels with fine time (25,405 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns, with a hold repair margin of 0.35 ns for this unit. Its detailed routing was interrupted by a full disk and run again from the global routing result. Release 1.0's layout passed at +0.474 / +1.757 and +0.190 / +0.655 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,061 cells placed) | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns, every net routed, 0 DRC, at 25% core utilization, a density of 0.38 and pins on both layer pairs; the three earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_matcher` |
-| layout of the channel array at 8 channels (33,856 cells placed) | the same | passes on the release RTL: setup +1.355 / +2.064 ns, hold +0.012 / +0.476 ns; the earlier layouts missed by -0.05 ns after global routing or were stopped in detailed routing | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| layout of the channel array at 8 channels with the phase clocks (35,414 cells) | the same | misses hold by 0.006 ns at the fast corner on flop outputs that drive the unit's ports (`fine_event`, `run_saturated_event`, `m_head_data`); every net routed, 0 DRC, setup +1.285 / +2.082 ns, hold +0.519 ns at the slow corner. Its global routing was interrupted by a full disk and run again from the CTS result. Release 1.0's layout passed at +1.355 / +2.064 and +0.012 / +0.476 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.0 ps slow (channel 0), 93.1 ps fast (channel 7), with the buffer chains of 6 cells on each phase pin; without them, 0.84 to 0.99 ns at the slow corner after CTS | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | layout of the configuration at 8 channels (46,102 cells placed) | the same | passes: setup +1.088 / +1.958 ns, hold +0.075 / +0.517 ns, every net routed, 0 DRC, with the matcher's settings; the two earlier layouts were stopped in the first pass of detailed routing | `make pnr-unit PNR_UNIT=nbk_config` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
-| mutants killed | 30 of 30, at most 2 waived | 34 of 34 rows killed by their tests' own checks, none waived | `make mutants` (in `.ci/run`) |
-| line and branch coverage of `rtl/`, whole suite | 90% each | 99.1% of lines (1,472 of 1,485), 98.7% of branches (772 of 782) | `make coverage` (in `.ci/run`) |
-| test-plan cover points, whole suite | every point reached or excluded with a reason | 71 of 71 reached, none excluded | `make coverage` (in `.ci/run`) |
+| mutants killed | 30 of 30, at most 2 waived | 40 of 40 rows killed by their tests' own checks, none waived, six of them on fine-time lines | `make mutants` (in `.ci/run`) |
+| line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,556 of 1,569), 98.8% of branches (804 of 814) | `make coverage` (in `.ci/run`) |
+| test-plan cover points, whole suite | every point reached or excluded with a reason | 85 of 85 reached, none excluded | `make coverage` (in `.ci/run`) |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
-| CI on an 8-core machine | under 30 minutes | 1,698 s (28.3 minutes) on a fresh clone with an empty HOME, beside two layout runs and the target runs; 8,389 s of processor time; 135 passed, 0 failed. On an idle machine with 133 tests it took 741 s and 5,725 s of processor time | `.ci/run` |
-| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | 2,602 s (43.4 minutes), 5,178 s of processor time with 133 tests; not measured again with the two tests added since | `.ci/run` |
+| CI on an 8-core machine | under 30 minutes | 2,472 s (41.2 minutes) and 10,595 s of processor time on a fresh clone with an empty HOME, beside two layout runs of three and four threads; 165 passed, 0 failed. Release 1.0 took 1,698 s and 8,389 s beside layout runs, and 741 s and 5,725 s on an idle machine | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | not measured with fine time. Release 1.0 took 2,602 s (43.4 minutes) and 5,178 s of processor time with 133 tests | `.ci/run` |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, on the release RTL | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, on the release RTL | `make align-target` |
@@ -211,6 +220,17 @@ Each entry is a missed target, an unmet or skipped check, a known-failing
 test or a weakness, with its reason.
 
 Fine time:
+
+- The channel array laid out at 8 channels with the phase clocks misses
+  hold by 0.006 ns at the fast corner, on flops that drive the unit's ports
+  straight, as the merge's layout once did. The merge passed after its hold
+  repair margin was raised to 0.35 ns. The channel array has not been laid
+  out again with that margin.
+- The processor time of `.ci/run` with fine time was measured only beside
+  two layout runs, at 10,595 s, above the 10,000 s budget. Release 1.0 took
+  8,389 s under such load and 5,725 s on an idle machine, and the fine-time
+  tests add about 1,300 s of tile simulation. The run on two cores has not
+  been repeated, so the budget is not shown to be met.
 
 - The phase spread is measured on the channel array laid out alone at 8
   channels, where the tree of `clk` is that unit's. In the whole chip the
