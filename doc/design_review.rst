@@ -257,7 +257,7 @@ the covering test does not exist yet, and the README lists it.
        reset is an IDLE.
      - ``link_design_reset_grid`` (a soft reset at each residue, inside a
        packet and on an idle line, far drift unchanged), ``link_reset`` and
-       ``link_grid`` (the verifiers' link bench).
+       ``link_grid`` (the link bench).
    * - 27
      - After a loopback or PRBS test mode the transmitter sent no XON or
        XOFF until 127 more characters had passed, because characters of a
