@@ -128,10 +128,12 @@ ifneq ($(filter $(NBK_TOP),nbk_chip nbk_channel_array),)
 export POST_CTS_TCL = $(NBK_ROOT)/syn/phase_balance.tcl
 endif
 
-# Merge outputs
+# Units whose flops drive their ports straight
 # Flops of the merge drive m_rec_data and low_water_epoch straight to the
-# ports, and the routed layout ended 0.015 ns short of the hold budget there
-# with the common margin, so the merge's hold repair aims higher.
-ifeq ($(NBK_TOP),nbk_merge)
+# ports, and those of the channel array drive fine_event, run_saturated_event
+# and m_head_data. Their routed layouts ended 0.015 ns and 0.006 ns short of
+# the hold budget at the fast corner with the common margin, so hold repair
+# aims higher in both.
+ifneq ($(filter $(NBK_TOP),nbk_merge nbk_channel_array),)
 export HOLD_SLACK_MARGIN = 0.35
 endif
