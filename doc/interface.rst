@@ -741,9 +741,12 @@ Hit packet
      - trigger ID[2:0] of the lowest matching trigger
 
 This is the layout of a hit stamped without fine time. An untagged hit
-(kind 1) has bits [11:8] zero. A tagged hit (kind 2) is a hit
-that matched at least one accepted trigger. A hit with *k* samples leaves as
-*k* packets with sample index 0 to *k* - 1, in that order. No other hit,
+(kind 1) has bits [11:8] zero. Bits [9:8] of every untagged hit packet give
+its format, 0 for the single hits of this section (see `Pair packet`_).
+A tagged hit (kind 2) is a hit
+that matched at least one accepted trigger. Without delta coding, a hit with
+*k* samples leaves as *k* packets with sample index 0 to *k* - 1, in that
+order. No other hit,
 drop run or marker of the chip comes between them, but a trigger summary, a
 reply or an error report of the chip can. The matcher sends a summary as
 soon as its trigger retires, and the packet builder sends replies and
@@ -864,7 +867,8 @@ Bits [51:49] give the subtype and [48:8] the payload. Unlisted bits are 0.
    * - 5
      - error report
      - [48:45] class, [44:39] source (channel or port), [38:23] events of
-       that class since the previous report (saturating at FFFF)
+       that class since the previous report (saturating at FFFF), [22]
+       in-stream, 1 only in a loss marker (see `Loss markers`_)
    * - 6
      - command
      - [48] write, [47:40] address, [39:8] data
@@ -981,6 +985,215 @@ classes may report, the lowest class goes first. Replies still go ahead of
 both. The counters keep exact totals whatever the reports show. A report of
 class FAILOVER is held by neither condition. Before the first report of a
 class after reset both conditions count as met.
+
+Delta-coded stamps
+------------------
+
+A chip whose link is the bottleneck can carry two untagged hit records in
+one hit packet. Each record of such a *pair packet* carries a 7-bit time
+difference instead of its stamp, taken against the hit record before it, so
+a backed-up chip sends up to 31 records in 16 hit packets instead of 16. A
+record is never held back to wait for a partner, so at low rate every hit
+packet is a single one, as without delta coding. Delta coding is on while
+``MODE.delta`` (bit 8) is 1 and off after reset. With it off, every packet,
+register and cycle is as described elsewhere in this document.
+
+Pair packet
+~~~~~~~~~~~
+
+A pair packet has kind SOP_HIT, the common header and the CRC-8. Bits [9:8]
+of every SOP_HIT packet give its format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - bits
+     - field
+   * - [51:46]
+     - channel of record A
+   * - [45:38]
+     - ADC code of record A
+   * - [37:31]
+     - delta A
+   * - [30:25]
+     - channel of record B
+   * - [24:17]
+     - ADC code of record B
+   * - [16:10]
+     - delta B
+   * - [9:8]
+     - format: 0 single hit (the layouts of `Hit packet`_ and `Hit packet
+       with fine time`_), 1 pair with deltas in ticks, 2 pair with deltas in
+       quarter ticks, 3 never sent
+
+The *time* of a hit record is its stamp[23:0] when it was stamped without
+fine time, and stamp[23:0] x 4 + *q* (26 bits, in quarter ticks) when it was
+stamped with fine time. Delta A is the time of A minus the time of A's
+reference, and delta B the time of B minus the time of A, both unsigned,
+0 to 127. The format gives the unit and follows the records' own fine-time
+bit, never the value of ``MODE.fine_active``. Both records of a pair and
+their reference always share that bit, because a sync marker lies between
+records of different formats. A tagged hit packet (SOP_TAG) is never part
+of a pair, because its layout has no free field.
+
+Hit stream and reference
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chip's *hit stream* is the sequence of hit records (every sample of
+every hit, tagged or not), drop runs, time markers and sync markers that
+leave the chip, in the order they leave. The *reference* of a hit record is
+the hit record just before it in the hit stream. It exists only when
+nothing but trigger summaries, register replies and error reports lie
+between the two, and none of these events happened in between:
+
+* a drop run, a time marker or a sync marker,
+* the chip's reset,
+* a change of the chip's upstream port, by a ``ROUTE`` write or by
+  failover,
+* a soft link reset of the chip's upstream port.
+
+Because a time marker leaves at every multiple of ``2^24`` and a sync marker
+at every sync load, a record and its reference always lie in one ``2^24``
+block of one epoch and have one format, so the difference of their 24-bit
+stamps is their true time difference.
+
+Sample index
+~~~~~~~~~~~~
+
+A pair carries no sample index. An entry whose channel equals that of its
+reference and whose delta is 0 is the next sample of the reference's hit,
+so its sample index is one more than the reference's (for a tagged
+reference with fine time, whose index field holds *q*, the index is 1). Any
+other entry is sample 0 of a new hit. A record that would be read wrongly by
+this rule never goes into a pair: a sample 0 whose channel and time equal
+those of its reference (an injected hit on the channel of the hit before
+it, with the same time) leaves in a single packet, which carries its index.
+
+Pair forming
+~~~~~~~~~~~~
+
+The packet builder holds the chip's next event packet in its *event lane*
+until the router takes it, and the router samples a packet only in the cycle
+it takes it. With ``MODE.delta`` = 1 every event from the matcher first
+passes a one-record *stage*, where the record's delta against its reference
+and its pair conditions are computed. The builder works cycle by cycle as
+follows.
+
+* Offer. Replies go first, then an error report, then the lane, as without
+  delta coding.
+* Pair. When the lane holds a single hit packet of record A that is not
+  taken in this cycle, the stage holds hit record B, and every condition
+  below holds, the lane holds the pair packet (A, B) from the next cycle on
+  and the stage is empty.
+* Move. Otherwise, when the lane is empty at the start of the cycle, the
+  stage's record moves into the lane as a single packet.
+* Take. The stage takes the next event when it is empty at the start of the
+  cycle or its record moves into the lane in this cycle. The value of
+  ``MODE.delta`` in that cycle decides the path: with ``MODE.delta`` = 0 the
+  event goes straight into the lane instead, which happens only when both
+  the lane and the stage are empty at the start of the cycle.
+
+The conditions of a pair are:
+
+* A and B both entered the builder through the stage, that is, with
+  ``MODE.delta`` = 1 in the cycle each was taken;
+* A and B are untagged hit records, which leave as SOP_HIT packets (with
+  fine time, samples 1 to 3 of a tagged hit are untagged records);
+* A has a reference, and B's reference is A;
+* delta A and delta B are each at most 127;
+* neither entry breaks the sample-index rule;
+* fewer than 15 pair packets have left the builder since the last single
+  hit packet (tagged or not) left it, or since reset;
+* the reference is not cut in this cycle (below).
+
+A pair is never split and never extended. Otherwise A leaves as a single
+packet, exactly as without delta coding. The bound of 15 pairs makes at
+least one hit packet in 16 a single one, which carries a full stamp.
+
+The reference is *cut* in every cycle in which the chip's upstream port
+changes and in every cycle of a soft link reset of the upstream port. Every
+hit record that is in the stage or the lane in such a cycle, or that the
+builder takes in it, has no reference. The chip's drop runs, time markers
+and sync markers cut the reference of the next hit record as they pass the
+builder.
+
+A write of ``MODE.delta`` executed in cycle *n* applies to the events that
+the builder takes from cycle *n* + 1 on. No sync is needed, because single
+packets and pairs decode the same way whatever the mode. A chip whose output
+is held with hit records waiting therefore sends up to 31 records in 16 hit
+packets: after each single packet the lane holds one record, the stage the
+next, and each cycle that the router does not take the lane forms a pair.
+
+With delta coding on, the hit records of one chip leave in the same order
+as with it off, and each sample of a hit may leave single or in a pair.
+Summaries count tagged hits, which are never paired, so no summary changes.
+``PKT_OUT`` counts packets, so the controller counts records from the
+entries it decodes.
+
+Decoding at the controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller keeps, for every chip, the time, channel and sample index of
+the last hit record it decoded from that chip, or no reference. A single hit
+packet gives its record's full stamp and sets the reference. A pair's entry
+A gets the reference's time plus delta A, in ticks or quarter ticks as the
+format says, and entry B that time plus delta B. The 24-bit stamp of an entry
+is its time (divided by 4 in quarter ticks, with *q* the remainder), and the
+upper stamp bits come from the last time marker, as for a single packet.
+Entry B becomes the reference.
+
+The controller clears a chip's reference when it receives one of that
+chip's drop runs, time markers or sync markers, when it resets the chip,
+and in these cases of loss:
+
+* A loss marker (below) from chip *R* with source port *p* clears the
+  reference of every chip whose packets reach *R* through port *p*.
+* When the controller clears the hold of a chip *C* after a failover, it
+  clears the reference of *C* and of every chip whose packets pass through
+  *C*, because a packet that started on the dead line after the old
+  parent's receiver lost lock is lost without any count.
+* A packet that the controller's own receiver drops (bad CRC or cut) clears
+  the reference of every chip.
+
+A pair that arrives while its chip has no reference is discarded and
+counted as lost, together with its two records, and the chip's next single
+hit packet sets the reference again. One loss therefore costs up to 15 hit
+packets (30 records) of every chip behind the port where it happened. The
+records that leave single are never lost this way.
+
+For example, chip 3 runs without fine time and with ``MODE.delta`` = 1. It
+sends a one-sample hit on channel 5 with stamp[23:0] = 012345 and code 9A as
+a single packet, then a two-sample hit on channel 6 at stamp 012347 with
+codes 3C and 3D as a pair. Entry A is on another channel than its reference,
+so it is sample 0 of a new hit at 012345 + 2. Entry B has A's channel and
+delta 0, so it is sample 1 of the same hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - field
+     - single packet, SOP_HIT
+     - pair packet, SOP_HIT
+   * - [63:52] hop count, chip ID
+     - 00000 0000011
+     - 00000 0000011
+   * - [51:46]
+     - channel 000101
+     - channel A 000110
+   * - [45:14] or [45:17]
+     - stamp 012345, code 9A
+     - code A 3C, delta A 0000010, channel B 000110, code B 3D
+   * - [13:8] or [16:8]
+     - sample index 00, 0000 (format 00)
+     - delta B 0000000, format 01
+   * - CRC-8 [7:0]
+     - 0011 1010
+     - 1111 0011
+   * - packet [63:0]
+     - 00314048D166803A
+     - 00318F010C7A01F3
 
 Hit path
 --------
@@ -1414,6 +1627,109 @@ Every forwarded packet gets hop count + 1 and a recomputed CRC. A packet whose n
 copies are dropped, and the command is still executed if it is for this
 chip. Routes of up to 31 hops work with the reset value.
 
+Loss markers
+~~~~~~~~~~~~
+
+A pair decoded against a lost record would get a wrong time, and an error
+report cannot say which pairs followed a loss, because it does not travel in
+order with the data. So while ``MODE.delta`` = 1, a port other than the
+current upstream port writes a *loss marker* into its data FIFO wherever it
+loses a packet bound upstream. Every later packet from that line passes
+through the same FIFO and every FIFO above it, so the marker reaches the
+controller between the packets before and after the loss, for every chip
+behind the port.
+
+A loss marker is an error report (subtype 5) of this chip, with hop count 0,
+bit [22] set (*in-stream*), its class the cause, its source the port and its
+count the losses it stands for, saturating at FFFF. The losses are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 24 20
+
+   * - loss
+     - class
+     - slot
+   * - a packet with a bad CRC
+     - PACKET_CRC (4)
+     - its own
+   * - a packet cut by a start-of-packet, an idle, a code error or the
+       loss of lock
+     - PACKET_ABORT (14)
+     - its own
+   * - a packet whose hop count would exceed ``HOP_LIMIT``
+     - HOP_KILL (7)
+     - its own
+   * - a packet bound upstream that arrives at a full data FIFO
+     - FIFO_OVERFLOW (10)
+     - none
+   * - a start-of-packet lost on the line, seen as a data character
+       outside a packet (below)
+     - CODE (6)
+     - none
+   * - the port's receiver losing lock
+     - LOCK_LOST (8)
+     - none
+   * - a soft link reset of the port
+     - LOCK_LOST (8)
+     - none
+
+A packet's *own slot* is the data FIFO slot that its start-of-packet
+reserved (see `Queues`_), if the FIFO had room then. A loss is written as
+follows:
+
+* A loss that happens while the last entry written into the data FIFO is a
+  loss marker still in the FIFO and not read in this cycle only adds its
+  count to that marker. Its own slot, if any, is released as usual.
+* Otherwise a loss with its own slot writes a new marker into that slot in
+  the cycle of the loss.
+* Otherwise the loss is held as *pending* at the port, and further losses
+  add to its count. A pending loss is written as a marker, with the class of
+  its first loss, in the first cycle that starts with a free data FIFO slot
+  (neither stored nor reserved), ahead of a reservation made in that cycle.
+  A loss with its own slot that happens while a loss is pending writes one
+  marker into that slot with both counts and the pending class.
+* A packet without a reservation that ends in the cycle in which a pending
+  loss is written counts as arriving at a full FIFO, and its loss adds to
+  the marker written in that cycle.
+
+A marker therefore never overflows a FIFO and never changes its place in the
+stream, and the XOFF budget holds. Markers are not rate-limited, do not pass
+the error-report limiter and are not counted in their class's reports. The
+port's counters (``CRC_ERR``, ``ABORT``, ``FIFO_OVERFLOW`` and the rest)
+count every event as without delta coding. Markers take data FIFO slots, so
+they count in ``FIFO_LEVEL``, and they leave upstream like any other packet
+of the port, counted in ``PKT_OUT`` of the upstream port.
+
+A start-of-packet can be corrupted into a data character, into a code error
+or into another K-character, and then its packet's data characters arrive
+while no packet is open. The receiver counts one lost start-of-packet for the
+first data character that arrives while no packet is open, and for no
+further one until a start-of-packet, an idle or another K-character has been
+decoded or a packet has ended complete. The characters left of a packet that
+was cut are not counted again.
+
+A loss of lock writes a marker even when no packet was open, because packets
+that start while the port is unlocked are never seen. The marker is written
+before any packet that the port stores after it relocks, so the controller
+discards what follows it. A soft link reset of a port counts, as its losses,
+the port's ``FIFO_LEVEL`` in the cycle before the reset starts, which may be
+0, and its marker is written in the first cycle after the reset. Losses and
+lock losses during the reset itself are not counted, because the reset
+marker follows all of them. A soft link reset also discards a loss pending
+at the port and every marker in its FIFO.
+
+While ``MODE.delta`` = 0 no loss is recorded, a loss pending at a port is
+discarded, and the router behaves as without delta coding. A marker already
+in a FIFO leaves as usual. A marker lost further up is replaced by a marker
+of the port where it was lost, which covers every chip behind that port.
+
+For example, chip 9 receives a packet with a bad CRC on port 2, which is
+not its upstream port, with ``MODE.delta`` = 1. The packet's own slot gets
+the marker 009A810000C00077 (kind SOP_CTRL, class 4, source 2, count 1, bit
+[22] set, CRC-8 77). If the packet after it on port 2 is also lost before the
+marker has been read, the marker's count becomes 2.
+
 Hold and ordered route change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1779,7 +2095,8 @@ the increment is not lost.
      - 4
      - [1:0] readout (0 streaming, 1 triggered, 2 combined), [2] self,
        [3] cross, [4] periodic forced, [5] injection, [6] fine time
-       (``fine``), [7] fine time in force (``fine_active``, RO)
+       (``fine``), [7] fine time in force (``fine_active``, RO), [8]
+       delta-coded stamps (``delta``, see `Delta-coded stamps`_)
    * - 03
      - ACTION
      - WO
@@ -2168,7 +2485,9 @@ of reset. The tile time and the residence counter are 0 in it, and every
 port commits its first character at edge *n* + 3.
 
 The reset sets ``MODE.fine`` and ``MODE.fine_active`` to 0, so the chip comes
-out of reset with fine time off and does not use ``clk_phase``. The flops of
+out of reset with fine time off and does not use ``clk_phase``. It also sets
+``MODE.delta`` to 0, so every hit packet is a single one and no loss marker is
+written until software turns delta coding on. The flops of
 the discriminator sampler that run on ``clk_phase`` need no reset, because
 nothing reads them until a sync load has put fine time in force, and flops
 on a phase that is not running could not take a reset anyway.
@@ -2251,3 +2570,17 @@ Meeting requests
        is kept
    * - a ``FINE_SELECT`` write and a hit within two cycles of it
      - the hit may be counted under either selection
+   * - a ``MODE.delta`` write while records wait in the packet builder
+     - a record taken by the builder in the cycle after the write or later
+       follows the new value, an earlier one the old value
+   * - a lost packet while the port's last stored entry is an unread loss
+       marker
+     - the loss adds to that marker's count
+   * - a lost packet and a full data FIFO
+     - the loss is pending and written as a marker at the first free slot,
+       ahead of any later packet of the port
+   * - a pending loss written in the cycle a packet without a reservation
+       ends
+     - the packet is lost and counted in the marker
+   * - a reference cut and a possible pair in one cycle
+     - no pair is formed

@@ -105,6 +105,8 @@
 #define NBK_FINE_SELECT_ALL 8u
 #define NBK_FINE_SELECT_CHANNEL_MASK 0x0000003Fu
 #define NBK_FINE_SELECT_ALL_MASK 0x00000100u
+#define NBK_MODE_DELTA 8u
+#define NBK_MODE_DELTA_MASK 0x00000100u
 
 /* Reset values */
 #define NBK_ID_CODE_VALUE 0x4E424B01u
@@ -143,5 +145,33 @@
 #define NBK_REPLY_ADDR_MASK 0x0001FE0000000000ull
 #define NBK_REPLY_DATA_MASK 0x000001FFFFFFFE00ull
 #define NBK_REPLY_ERROR_MASK 0x0000000000000100ull
+
+/* Hit packet format, and the fields of a pair packet (delta-coded stamps) */
+#define NBK_HIT_FORMAT_HI 9u
+#define NBK_HIT_FORMAT_LO 8u
+#define NBK_HIT_FORMAT_MASK 0x0000000000000300ull
+#define NBK_HIT_FORMAT_W 2u
+#define NBK_FORMAT_SINGLE 0u
+#define NBK_FORMAT_PAIR_TICKS 1u
+#define NBK_FORMAT_PAIR_QUARTERS 2u
+#define NBK_PAIR_CHANNEL_A_HI 51u
+#define NBK_PAIR_CHANNEL_A_LO 46u
+#define NBK_PAIR_CODE_A_HI 45u
+#define NBK_PAIR_CODE_A_LO 38u
+#define NBK_PAIR_DELTA_A_HI 37u
+#define NBK_PAIR_DELTA_A_LO 31u
+#define NBK_PAIR_CHANNEL_B_HI 30u
+#define NBK_PAIR_CHANNEL_B_LO 25u
+#define NBK_PAIR_CODE_B_HI 24u
+#define NBK_PAIR_CODE_B_LO 17u
+#define NBK_PAIR_DELTA_B_HI 16u
+#define NBK_PAIR_DELTA_B_LO 10u
+#define NBK_DELTA_W 7u
+#define NBK_PAIR_TIME_W 26u
+#define NBK_PAIR_LIMIT 15u
+
+/* Error report: the in-stream bit of a loss marker */
+#define NBK_ERR_IN_STREAM 22u
+#define NBK_ERR_IN_STREAM_MASK 0x0000000000400000ull
 
 #endif

@@ -4,9 +4,10 @@
 Usage: check_regs_header.py DEFS HEADER WORKDIR
 
 Register constants are the localparams in sections of the include file whose
-heading mentions a register or is "Command". The header must define each
-of them with the same value, as compiled by cc. It may also define NAME_MASK
-for a field NAME_HI/NAME_LO or a single bit NAME, and function-like macros.
+heading mentions a register, is "Command" or starts with "Delta-coded
+stamps". The header must define each of them with the same value, as
+compiled by cc. It may also define NAME_MASK for a field NAME_HI/NAME_LO or
+a single bit NAME, and function-like macros.
 """
 
 import os
@@ -14,7 +15,7 @@ import re
 import subprocess
 import sys
 
-SECTION = re.compile(r"^// (.*[Rr]egister.*|Command)$")
+SECTION = re.compile(r"^// (.*[Rr]egister.*|Command|Delta-coded stamps.*)$")
 HEADING = re.compile(r"^// ")
 LOCALPARAM = re.compile(
     r"^localparam\s+(?:integer|\[(\d+):0\])\s+(NBK_\w+)\s*=\s*"

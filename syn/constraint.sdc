@@ -111,8 +111,8 @@ set logic_ports {
   nbk_packet_builder {
     output 1 {m_pkt_hold_mark m_pkt_port_valid s_evt_ready s_reply_ready}
     output 2 {m_pkt_data m_pkt_kind m_pkt_valid}
-    input 1 {s_evt_body s_evt_fine s_evt_kind s_evt_q s_reply_hold_mark s_reply_payload s_reply_port
-      s_reply_port_valid s_reply_valid}
+    input 1 {reference_cut s_evt_body s_evt_fine s_evt_kind s_evt_q s_reply_hold_mark s_reply_payload
+      s_reply_port s_reply_port_valid s_reply_valid}
   }
   nbk_router {
     output 1 {cmdq_level fifo_level hop_kill_event m_tx_data m_tx_kind m_tx_pending}

@@ -73,6 +73,7 @@ module nbk_config_regs #(
     output wire [  7:0] cfg_inj_code,
     output wire [  1:0] cfg_inj_fine,
     output wire         cfg_fine,
+    output wire         cfg_delta,
     output wire [ 63:0] cfg_inj_mask,
     output wire [ 63:0] cfg_ch_enable,
     output wire [ 10:0] cfg_run_room,
@@ -131,6 +132,7 @@ module nbk_config_regs #(
   localparam integer MODE_FINE = NBK_MODE_FINE;
   localparam integer MODE_FINE_ACTIVE = NBK_MODE_FINE_ACTIVE;
   localparam integer MODE_W = MODE_FINE + 1;
+  localparam integer MODE_DELTA = NBK_MODE_DELTA;
   localparam integer INJ_CODE_W = NBK_INJ_CODE_FINE_HI + 1;
   localparam integer FINE_CHANNEL_W = NBK_FINE_SELECT_CHANNEL_HI + 1;
   localparam integer ROUTE_MASK_LO = 0;
@@ -201,6 +203,7 @@ module nbk_config_regs #(
   // Registers
   reg [NBK_CHIP_ID_W-1:0] chip_id_reg;
   reg [MODE_W-1:0] mode_reg;
+  reg delta_reg;
   reg [NBK_NUM_PORTS-1:0] failover_mask_reg;
   reg hold_reg;
   reg [NBK_NUM_PORTS-1:0] command_mask_reg;
@@ -383,7 +386,9 @@ module nbk_config_regs #(
       NBK_REG_MODE: begin
         read_value[MODE_W-1:0]           = mode_reg;
         read_value[MODE_FINE_ACTIVE]     = fine_active;
+        read_value[MODE_DELTA]           = delta_reg;
         write_mask[MODE_W-1:0]           = {MODE_W{1'b1}};
+        write_mask[MODE_DELTA]           = 1'b1;
         read_only_mask[MODE_FINE_ACTIVE] = 1'b1;
         write_kind                       = WRITE_PLAIN;
       end
@@ -626,6 +631,7 @@ module nbk_config_regs #(
     if (rst) begin
       chip_id_reg        <= NBK_CHIP_ID_DEFAULT;
       mode_reg           <= NBK_RST_MODE[MODE_W-1:0];
+      delta_reg          <= NBK_RST_MODE[MODE_DELTA];
       failover_mask_reg  <= {NBK_NUM_PORTS{1'b0}};
       hold_reg           <= 1'b0;
       command_mask_reg   <= {NBK_NUM_PORTS{1'b0}};
@@ -655,7 +661,10 @@ module nbk_config_regs #(
     end else if (write_fire) begin
       case (execute_addr)
         NBK_REG_CHIP_ID:        chip_id_reg <= execute_wdata[NBK_CHIP_ID_W-1:0];
-        NBK_REG_MODE:           mode_reg <= execute_wdata[MODE_W-1:0];
+        NBK_REG_MODE: begin
+          mode_reg  <= execute_wdata[MODE_W-1:0];
+          delta_reg <= execute_wdata[MODE_DELTA];
+        end
         NBK_REG_ROUTE: begin
           failover_mask_reg <= execute_wdata[ROUTE_MASK_LO+:NBK_NUM_PORTS];
           hold_reg          <= execute_wdata[ROUTE_HOLD];
@@ -770,6 +779,7 @@ module nbk_config_regs #(
   assign cfg_inj_code        = inj_code_reg[NBK_CODE_W-1:0];
   assign cfg_inj_fine        = inj_code_reg[NBK_INJ_CODE_FINE_LO+:NBK_FINE_W];
   assign cfg_fine            = mode_reg[MODE_FINE];
+  assign cfg_delta           = delta_reg;
   assign cfg_inj_mask        = inj_mask_reg;
   assign cfg_ch_enable       = ch_enable_reg;
   assign cfg_run_room        = run_room_reg;

@@ -119,6 +119,30 @@ localparam integer NBK_HIT_FINE_LO = 10;
 localparam integer NBK_HIT_TAG_FINE_HI = 13;  // tagged
 localparam integer NBK_HIT_TAG_FINE_LO = 12;
 
+// Delta-coded stamps: hit packet formats, pair fields, loss marker bit
+localparam integer NBK_HIT_FORMAT_HI = 9;
+localparam integer NBK_HIT_FORMAT_LO = 8;
+localparam integer NBK_HIT_FORMAT_W = 2;
+localparam [1:0] NBK_FORMAT_SINGLE = 2'd0;
+localparam [1:0] NBK_FORMAT_PAIR_TICKS = 2'd1;
+localparam [1:0] NBK_FORMAT_PAIR_QUARTERS = 2'd2;
+localparam integer NBK_PAIR_CHANNEL_A_HI = 51;
+localparam integer NBK_PAIR_CHANNEL_A_LO = 46;
+localparam integer NBK_PAIR_CODE_A_HI = 45;
+localparam integer NBK_PAIR_CODE_A_LO = 38;
+localparam integer NBK_PAIR_DELTA_A_HI = 37;
+localparam integer NBK_PAIR_DELTA_A_LO = 31;
+localparam integer NBK_PAIR_CHANNEL_B_HI = 30;
+localparam integer NBK_PAIR_CHANNEL_B_LO = 25;
+localparam integer NBK_PAIR_CODE_B_HI = 24;
+localparam integer NBK_PAIR_CODE_B_LO = 17;
+localparam integer NBK_PAIR_DELTA_B_HI = 16;
+localparam integer NBK_PAIR_DELTA_B_LO = 10;
+localparam integer NBK_DELTA_W = 7;
+localparam integer NBK_PAIR_TIME_W = 26;  // stamp[23:0] x 4 + q
+localparam integer NBK_PAIR_LIMIT = 15;  // pairs between single hit packets
+localparam integer NBK_ERR_IN_STREAM = 22;  // error report bit set in a loss marker
+
 // Control packet subtypes, bits 51:49, payload 48:8
 localparam integer NBK_PKT_SUB_HI = 51;
 localparam integer NBK_PKT_SUB_LO = 49;
@@ -374,6 +398,9 @@ localparam integer NBK_INJ_CODE_FINE_LO = 8;
 localparam integer NBK_FINE_SELECT_CHANNEL_HI = 5;
 localparam integer NBK_FINE_SELECT_CHANNEL_LO = 0;
 localparam integer NBK_FINE_SELECT_ALL = 8;
+
+// Delta-coded stamp register fields
+localparam integer NBK_MODE_DELTA = 8;
 
 // Register reset values
 localparam [31:0] NBK_ID_CODE_VALUE = 32'h4E424B01;

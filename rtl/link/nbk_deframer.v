@@ -4,6 +4,9 @@
 // significant byte first. The packet CRC over {kind, packet[63:8]} is checked
 // in the cycle after the last character. A start-of-packet, an idle, a code
 // error, an unknown K-character or the loss of the enable cuts an open packet.
+// A data character outside a packet means a start-of-packet was lost on the
+// line, and the first one after a K-character or a complete packet is
+// reported as such.
 module nbk_deframer (
     input  wire        clk,
     input  wire        rst,
@@ -18,7 +21,8 @@ module nbk_deframer (
     output wire [63:0] m_pkt_data,
     output wire [ 1:0] m_pkt_kind,
     output wire        m_pkt_crc_ok,
-    output wire        m_pkt_abort
+    output wire        m_pkt_abort,
+    output wire        m_sop_lost
 );
 
   `include "nbk_defs.vh"
@@ -35,6 +39,8 @@ module nbk_deframer (
   reg                     pkt_valid_reg;
   reg                     crc_ok_reg;
   reg                     abort_reg;
+  reg                     armed_reg;
+  reg                     sop_lost_reg;
 
   wire [             7:0] packet_crc;
 
@@ -47,6 +53,9 @@ module nbk_deframer (
 
   // Anything but a data character reaching this stage ends an open packet
   wire                    cut = open_reg && (!enable || (s_char_valid && !is_data));
+
+  // Lost start-of-packet, counted once until the line shows a boundary again
+  wire                    stray = take && is_data && !open_reg && armed_reg;
 
   nbk_crc8 #(
       .DATA_W(CRC_DATA_W)
@@ -66,10 +75,20 @@ module nbk_deframer (
       pkt_valid_reg <= 1'b0;
       crc_ok_reg    <= 1'b0;
       abort_reg     <= 1'b0;
+      armed_reg     <= 1'b0;
+      sop_lost_reg  <= 1'b0;
     end else begin
       sop_valid_reg <= 1'b0;
       complete_reg  <= 1'b0;
       abort_reg     <= cut;
+      sop_lost_reg  <= stray;
+
+      if (!enable || stray || cut) begin
+        armed_reg <= 1'b0;
+      end
+      if (take && s_char_k) begin
+        armed_reg <= 1'b1;
+      end
 
       if (cut) begin
         open_reg <= 1'b0;
@@ -92,6 +111,7 @@ module nbk_deframer (
         if (count_reg == LAST_DATA_CHAR) begin
           open_reg     <= 1'b0;
           complete_reg <= 1'b1;
+          armed_reg    <= 1'b1;
         end
       end
 
@@ -110,5 +130,6 @@ module nbk_deframer (
   assign m_pkt_kind   = kind_reg;
   assign m_pkt_crc_ok = crc_ok_reg;
   assign m_pkt_abort  = abort_reg;
+  assign m_sop_lost   = sop_lost_reg;
 
 endmodule

@@ -22,6 +22,7 @@ module nbk_link_rx (
     output wire [ 1:0] m_pkt_kind,
     output wire        m_pkt_crc_ok,
     output wire        m_pkt_abort,
+    output wire        m_sop_lost,
     output wire        m_kg_valid,
     output wire [ 2:0] m_kg_type,
     output wire [15:0] m_kg_value,
@@ -205,7 +206,8 @@ module nbk_link_rx (
       .m_pkt_data       (m_pkt_data),
       .m_pkt_kind       (m_pkt_kind),
       .m_pkt_crc_ok     (m_pkt_crc_ok),
-      .m_pkt_abort      (m_pkt_abort)
+      .m_pkt_abort      (m_pkt_abort),
+      .m_sop_lost       (m_sop_lost)
   );
 
   // Test modes

@@ -11,6 +11,8 @@ module nbk_packet_builder (
     input wire       clk,
     input wire       rst,
     input wire [6:0] chip_id,
+    input wire       mode_delta,
+    input wire       reference_cut,
 
     input  wire        s_evt_valid,
     output wire        s_evt_ready,

@@ -23,6 +23,8 @@ module nbk_router (
     input wire [  3:0] rx_pkt_abort,
     input wire [  3:0] rx_locked,
     input wire [  3:0] port_rst,
+    input wire [  3:0] rx_sop_lost,
+    input wire         mode_delta,
 
     output wire [  3:0] m_tx_valid,
     input  wire [  3:0] m_tx_ready,

@@ -100,6 +100,7 @@ module nbk_chip #(
   wire [                    PORTS*NBK_KIND_W-1:0] rx_pkt_kind;
   wire [                               PORTS-1:0] rx_pkt_crc_ok;
   wire [                               PORTS-1:0] rx_pkt_abort;
+  wire [                               PORTS-1:0] rx_sop_lost;
   wire [                               PORTS-1:0] rx_kg_valid;
   wire [                  PORTS*NBK_KGROUP_W-1:0] rx_kg_type;
   wire [             PORTS*NBK_FIELD_VALUE_W-1:0] rx_kg_value;
@@ -160,6 +161,7 @@ module nbk_chip #(
   wire                                            local_port_valid;
   wire [                          NBK_PORT_W-1:0] local_port;
   wire                                            local_hold_mark;
+  wire                                            reference_cut;
   wire [                 NBK_NUM_ERR_CLASSES-1:0] err_valid;
   wire [NBK_NUM_ERR_CLASSES*NBK_ERR_SOURCE_W-1:0] err_source;
   wire [     NBK_NUM_ERR_CLASSES*ERR_COUNT_W-1:0] err_count;
@@ -202,6 +204,7 @@ module nbk_chip #(
   wire [                          NBK_CODE_W-1:0] cfg_inj_code;
   wire [                          NBK_FINE_W-1:0] cfg_inj_fine;
   wire                                            cfg_fine;
+  wire                                            cfg_delta;
   wire [                   NBK_BUFFER_ADDR_W-1:0] cfg_run_room;
   wire [                               PORTS-1:0] probe_request;
   wire                                            probe_all_request;
@@ -267,8 +270,12 @@ module nbk_chip #(
       .rst  (rst)
   );
 
-  assign port_rst = {PORTS{rst}} | port_soft_reset;
-  assign port_up  = rx_locked & ~port_soft_reset;
+  assign port_rst      = {PORTS{rst}} | port_soft_reset;
+  assign port_up       = rx_locked & ~port_soft_reset;
+
+  // Delta-coded hit records lose their reference when the upstream path
+  // changes or its port is reset, because packets on the old path can be lost
+  assign reference_cut = upstream_change || (upstream_valid && port_soft_reset[upstream_port]);
 
   // Timing
   nbk_timing u_timing (
@@ -367,6 +374,7 @@ module nbk_chip #(
           .m_pkt_kind       (rx_pkt_kind[NBK_KIND_W*port+:NBK_KIND_W]),
           .m_pkt_crc_ok     (rx_pkt_crc_ok[port]),
           .m_pkt_abort      (rx_pkt_abort[port]),
+          .m_sop_lost       (rx_sop_lost[port]),
           .m_kg_valid       (rx_kg_valid[port]),
           .m_kg_type        (rx_kg_type[NBK_KGROUP_W*port+:NBK_KGROUP_W]),
           .m_kg_value       (rx_kg_value[NBK_FIELD_VALUE_W*port+:NBK_FIELD_VALUE_W]),
@@ -440,8 +448,10 @@ module nbk_chip #(
       .rx_pkt_kind        (rx_pkt_kind),
       .rx_pkt_crc_ok      (rx_pkt_crc_ok),
       .rx_pkt_abort       (rx_pkt_abort),
+      .rx_sop_lost        (rx_sop_lost),
       .rx_locked          (rx_locked),
       .port_rst           (port_soft_reset),
+      .mode_delta         (cfg_delta),
       .m_tx_valid         (tx_pkt_valid),
       .m_tx_ready         (tx_pkt_ready),
       .m_tx_pending       (tx_pkt_pending),
@@ -488,6 +498,8 @@ module nbk_chip #(
       .clk               (clk),
       .rst               (rst),
       .chip_id           (cfg_chip_id),
+      .mode_delta        (cfg_delta),
+      .reference_cut     (reference_cut),
       .s_evt_valid       (evt_valid),
       .s_evt_ready       (evt_ready),
       .s_evt_kind        (evt_kind),
@@ -620,6 +632,7 @@ module nbk_chip #(
       .cfg_inj_code       (cfg_inj_code),
       .cfg_inj_fine       (cfg_inj_fine),
       .cfg_fine           (cfg_fine),
+      .cfg_delta          (cfg_delta),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
       .cfg_run_room       (cfg_run_room),
