@@ -107,16 +107,17 @@ older of its two FIFO heads into a pair register once that head is older
 than the release key, which is the horizon threshold of the oldest epoch
 still open. Registered nodes above merge the pairs into eight group
 registers and the groups into one top token, and the root compares that
-token with the time and sync markers. Comparisons are wrap-aware, epoch first
-and then the signed 32-bit stamp difference, and the left (lower) channel
-wins a tie. A node that holds no released record passes the release key up
-instead, as a bound that nothing still below it can be older than. So a
-record moves past a sibling only when nothing in the sibling's subtree can
-overtake it, and the markers and the low-water mark are decided against the
-top token in the same way. A taken record is refilled along its path in the
-same cycle, so the tree delivers one record per cycle. At 64 channels a
-record reaches the merge output five cycles after it is taken from its FIFO,
-so the hit of the example above leaves the merge at 1262 on a quiet chip.
+token with the time and sync markers. Comparisons are wrap-aware, epoch
+first, then the signed 32-bit stamp difference, then the fine time, and the
+left (lower) channel wins a tie. A node that holds no released record passes
+the release key up instead, as a bound that nothing still below it can be
+older than. So a record moves past a sibling only when nothing in the
+sibling's subtree can overtake it, and the markers and the low-water mark
+are decided against the top token in the same way. A taken record is
+refilled along its path in the same cycle, so the tree delivers one record
+per cycle. At 64 channels a record reaches the merge output five cycles
+after it is taken from its FIFO, so the hit of the example above leaves the
+merge at 1262 on a quiet chip.
 
 The hit buffer is a circular buffer of 2,048 records in two single-port
 SRAM banks split by address bit 0. A write goes every cycle. A read goes in
@@ -205,7 +206,9 @@ it kept from the cycle before. That is the cycle in which the old
 synchronizer delivered the edge, so nothing downstream of the sampler moves
 by a cycle. The shortest crossing is from phase 3, which leaves a quarter
 period (3.906 ns). The phases are declared as clocks shifted by *p*/4, so
-STA times these paths like any others and we cut none of them.
+STA times these paths like any others and we cut none of them. Any skew of
+the phase trees against the tree of ``clk`` comes out of that quarter
+period.
 
 The decode is small. The edge comes from phase 0 alone, exactly as before
 (low at *nT*, high at *(n + 1)T*), and *q* is a priority encoder that finds
@@ -230,6 +233,13 @@ budget for the spread of the four phases' arrival times at one channel's
 sampling flops, after the ideal *p*/4 shifts are taken off, is 390 ps at
 both corners. What is left, the DLL's own error included, software measures
 with the code-density counters.
+
+Clock-tree synthesis balances each clock tree on its own. A phase tree has
+only a few dozen sinks and far less insertion delay than the tree of
+``clk``, so without help every phase would reach the sampling flops about
+0.85 ns early. After CTS the flow therefore adds a chain of buffers at each
+phase pin, one buffer at a time until the next one would overshoot the
+arrival of ``clk`` at the phase-0 sampling flops.
 
 Timing
 ------
@@ -559,6 +569,54 @@ A releasing write that comes while the reply of an earlier releasing write
 is still in its register replaces that reply, which is then never sent. This
 needs a failover right after a release.
 
+Layout
+------
+
+The chip is synthesized whole at 64 channels, but at that size it is far
+past 40,000 cells, so we lay it out unit by unit. The channel array, the
+merge and the configuration unit take ``NUM_CHANNELS`` and are laid out at
+8, 16 and 8 channels. At these sizes each stays near or under 40,000 cells
+and keeps its per-channel structure, and the merge keeps a tree of four
+levels. Every other unit is laid out at full size. ``make synth`` times the
+whole chip before layout, on an ideal clock with the library's wire-load
+estimates, after ``repair_design`` has buffered it, and each corner on its
+own copy of the netlist.
+
+A unit laid out alone sees its neighbours only through its port budget. A
+signal between units settles at a time set by its depth, the number of units
+it has passed through logic since it left a flop (3.0, 8.5, 11.0 and 12.0 ns
+for depths 0 to 3). The driving unit must deliver it by then and the
+receiving unit has the rest of the period, so a path across any number of
+units adds up to one period at most. The longest chain crosses three units,
+from the timing unit's ``m_probe_valid`` through the link transmitter and
+the router back into the transmitter. A gate of top-level glue counts as one
+more unit. The port resets into the link units and ``port_up`` into the
+timing unit are therefore budgeted at depth 1, and the transmitters'
+``s_reply_ready``, ``s_sync_ready`` and ``s_trig_ready``, which read the
+port reset, at depth 2. An output whose receivers end in flops may be given
+a later depth than its logic has. The merge's ``s_head_ready`` is budgeted
+at depth 2 this way, although its logic gives depth 1, because the channel's
+pop logic behind it ends in flops. ``make unit-ports`` checks the
+constraints' table of unit outputs not driven from a flop against the RTL.
+
+The timing unit's first layout started detailed routing from 9,107
+violations, mostly Metal2 spacing and shorts at cell pins, with the upper
+layers almost empty. The large units without macros therefore place their
+pins on all four edges at a placement density of 0.48, with half of each
+routing layer held back in global routing. The router, the matcher and the
+configuration unit have many ports, and with these settings their detailed
+routing did not finish, with most violations at the pins. They are placed at
+25% core utilization and a density of 0.38, with pins on Metal2 and Metal4
+as well as Metal3 and Metal5, so that the pin rows are spread and can be
+reached from above.
+
+Hold repair aims at 0.35 ns in the merge and the channel array, against the
+common 0.2 ns. Their flops drive outputs straight to the ports
+(``m_rec_data`` and ``low_water_epoch`` in the merge, ``fine_event``,
+``run_saturated_event`` and ``m_head_data`` in the channel array), and their
+routed layouts fell short of the hold budget at the fast corner with the
+common margin.
+
 Verification
 ------------
 
@@ -566,4 +624,5 @@ The link layer and the router have their own testbenches. The merge and the
 matcher are checked against independent models. The whole chip is tested on a
 tile of chips joined by link models, with a controller model, front-end
 models and one transaction-level reference model that predicts every packet
-reaching the controller. The README lists what runs today.
+reaching the controller. The test plan describes the benches and their cover
+points, and Known issues lists what is not yet tested.

@@ -9,7 +9,7 @@ that covers it. A second review of the plan added rows 14 to 19. Rows 20 to
 form. Rows 28 to 36 are faults found before the release in the
 specification's controller procedures and cases that no tile test had
 reached. Rows 37 and 38 are faults of the link layer's flow control. "Not yet" means
-the covering test does not exist yet, and the README lists it.
+the covering test does not exist yet, and Known issues lists it.
 
 .. list-table::
    :header-rows: 1

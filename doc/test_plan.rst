@@ -41,7 +41,7 @@ summary reads the points of this plan from ``dv/cover/plan.tsv`` and prints
 each with its count and the tests that reached it. It fails when a point is
 missing from the merged data, and when a point has a count of 0 and is not
 excluded in that list with a written reason. A point that no test reaches
-stays in the plan with its reason and is listed among the known issues. A
+stays in the plan with its reason and is listed in Known issues. A
 count is the number of cycles in which a property held, or of samples that
 fell into a bin, summed over every chip and bench. Nothing is counted
 before a unit's first reset, because random power-up state could otherwise

@@ -1,0 +1,499 @@
+Known issues
+============
+
+Each open item of the chip and its verification is listed here with its
+reason, from missed targets and features not yet built to the cases that no
+test reaches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - item
+     - reason
+   * - Delta-coded stamps, two upstream links, waveform sampling and
+       triplicated configuration are not built.
+     - They are later work, and fine time is the only part of it in this
+       tree.
+   * - The channel array laid out at 8 channels with the phase clocks misses
+       hold by 0.006 ns at the fast corner (``make pnr-unit
+       PNR_UNIT=nbk_channel_array``).
+     - Its flops drive ``fine_event``, ``run_saturated_event`` and
+       ``m_head_data`` straight to the unit's ports. The hold repair margin
+       of this unit has been raised to 0.35 ns, as for the merge, but the unit
+       has not been laid out again with it.
+   * - CI on an 8-core machine took 2,472 s (41.2 minutes) against a target
+       of 30 minutes (``.ci/run``).
+     - It was measured only beside two layout runs of three and four threads.
+   * - CI used 10,595 s of processor time, above the budget of 10,000 s
+       (``.ci/run``).
+     - It was measured only beside two layout runs, and the fine-time tests
+       add about 1,300 s of tile simulation.
+   * - CI on two cores has not been run with fine time, so its budget of
+       120 minutes and 10,000 s of processor time is not shown to be met.
+     - The run has not been repeated since fine time was added.
+   * - The whole chip has not been laid out.
+     - At 64 channels it is far past 40,000 cells, so ``make pnr`` lays it
+       out unit by unit, with the channel array, the merge and the
+       configuration unit at 8, 16 and 8 channels.
+   * - The chip at 64 channels is timed only before layout, on an ideal clock
+       with the library's wire-load estimates (``make synth``).
+     - The whole chip has not been laid out.
+   * - Paths between units are timed after layout only against the port
+       budgets of the constraints.
+     - Each unit is laid out alone and sees its neighbours only through
+       those budgets, and 39 unit outputs are not driven from a flop
+       (``make unit-ports``).
+   * - The layouts of the matcher, the packet builder, the configuration unit
+       and the timing unit are those of the release 1.0 RTL.
+     - These units changed with fine time and have not been laid out again.
+       ``make synth`` times them only in the whole chip.
+   * - The hit buffer and the error collector were laid out with earlier port
+       settle times.
+     - They were timed against the final constraints but not laid out again.
+   * - The phase spread is known only for the channel array laid out alone
+       at 8 channels, and the DLL's own phase error is not in the figure.
+     - In the whole chip the tree of ``clk`` spans every unit, while the
+       buffer chains are sized after CTS of the unit. The constraints give
+       the phases no source latency.
+   * - The worst setup path before layout is the phase-3 crossing into
+       ``clk`` in every channel (+3.225 ns at the slow corner, ``make
+       synth``), and the skew of the phase trees against ``clk`` comes out
+       of that margin.
+     - Timing is taken with ideal clocks, and the whole chip has not been
+       laid out.
+   * - ``make gl-sim`` runs one hit without and one with fine time
+       (*q* = 2) on the 8-channel netlist with zero delays. Triggers, probes,
+       failover, forwarding, multi-sample hits, the other values of *q* and
+       the code-density counters are not run at gate level, and no timing is
+       checked there.
+     - These are tested on the RTL only. The netlist is simulated with
+       ``-gno-specify``.
+   * - At gate level the rule that a ``MODE.fine`` write takes effect at the
+       first sync load four or more cycles later is checked only as off in
+       the write's reply and on after the sync marker.
+     - The gate-level test has one ``MODE.fine`` write and one sync.
+   * - The target runs (``make align-target``, ``make throughput-target``,
+       ``make burst-target`` and ``make route-target``) have not been run
+       with fine time.
+     - They run outside CI and were last run on the release 1.0 RTL.
+   * - An injection that fires while its channel still holds an earlier one
+       replaces it, and the earlier injection writes no entry.
+     - This takes two crossings of ``INJ_TIME`` within the wait, which only a
+       sync that jumps back over ``INJ_TIME`` can cause.
+   * - A late, busy or missed summary still waiting when its trigger ID
+       comes round again, 128 IDs later, is lost.
+     - The newer summary replaces it, as the interface specification
+       (Window matching) states.
+   * - A trigger summary, a reply or an error report can leave between two
+       packets of one multi-sample hit.
+     - The matcher and the packet builder never kept them apart. The
+       specification of release 1.0 did not allow it and was amended
+       (interface specification, Hit packet), with the RTL unchanged.
+   * - The merge's low-water mark trails ``now - HORIZON`` by up to five
+       cycles on a quiet chip. It is never newer than the true mark.
+     - The bound at the top of the merge tree is the release key of the
+       cycle in which its pair registers were loaded.
+   * - The bound of *k* error reports in every 32 + *k* packets holds only
+       while the chip's event stream stays backed up, and FAILOVER reports
+       are not limited.
+     - A pause in the matcher's offer lets a report out early.
+   * - A packet that a chip starts toward its parent after the parent's
+       receiver has lost lock is lost and not counted in the parent's
+       ``ABORT``.
+     - The parent never decodes it. The loss is ``PKT_OUT`` of the chip's
+       old upstream port minus ``PKT_IN`` of the parent's port (interface
+       specification, One-way link cut).
+   * - A packet whose start-of-packet itself is cut gets no ``ABORT`` at the
+       old parent. No test has produced this case.
+     - The old parent never decodes it, which the specification's failover
+       loss rule does not foresee.
+   * - After a one-way cut the chip's command queue is not protected by flow
+       control, and a command that finds it full is dropped and counted in
+       ``FIFO_OVERFLOW``.
+     - The far-end state returns to XON when a receiver loses lock
+       (interface specification, Flow control and One-way link cut).
+   * - After a relock a chip can start up to two packets into a far end whose
+       queue filled while the line was down. A chip that fails over onto its
+       only upstream port can lose its FAILOVER report this way, which no
+       test reproduces (design review, row 38).
+     - The far-end state stays XON until the far end's next flow-control
+       state. Holding the transmitter at XOFF after a relock was built and
+       dropped (Nobeoka-ROC design, One-way link cut).
+   * - A reply that reaches a parent port still in PRBS mode is lost.
+     - The packet path of a receiver in PRBS mode is idle, so a packet that
+       arrives then is lost and counted (interface specification, Port
+       modes).
+   * - A releasing write that arrives while the reply of an earlier
+       releasing write still waits replaces that reply, which is never sent.
+     - The release reply has a register of its own. This needs a failover
+       right after a release.
+   * - Two soft link resets of one link within one lock window can make the
+       far receiver lose lock at the reset values of ``LOCK_CFG``.
+     - Each soft link reset costs the far receiver 3 to 5 code or disparity
+       errors while the line is low.
+   * - A K-group or a XON or XOFF due at the first character after a chip
+       reset or a soft link reset waits one character.
+     - That character is always an IDLE.
+   * - The specification does not say how a command over the hop limit with
+       no port or several ports to be forwarded on is counted, and
+       broadcasts executed at the limit are not tested on the tile.
+     - ``tile_hop_loop`` predicts ``HOP_KILL`` only for a command with
+       exactly one port to be forwarded on, which is all the 2 x 2 loop has.
+   * - An old parent that cannot be reached when its ``COMMAND_MASK`` is to
+       be closed in an ordered route change is covered neither by the
+       specification nor by the command model.
+     - The procedure closes the old parent's mask before it opens the new
+       parent's, so that at most one neighbour forwards any command to the
+       chip (interface specification, Hold and ordered route change).
+   * - A failover of the moved chip between the two ``COMMAND_MASK`` writes
+       of a route change, and a TRIG or SYNC during the change, are not run
+       on the tile.
+     - The tile route tests make no failover or broadcast during the
+       change. The command model (``make model``) checks the order with
+       failovers at any moment.
+   * - The PROBE count of the held ``ACTION`` write in the route tests has
+       not been seen to fail.
+     - In the two runs with the old order only the releasing write ran
+       twice, because the held write's copy through the new parent arrived
+       before ``CMD_ENABLE`` moved and was dropped.
+   * - Back-to-back failovers are tested at unit level only
+       (``router_design_failover_link``).
+     - The tile tests make one failover at a time.
+   * - Replies left from an earlier hold and a releasing reply replaced by a
+       failover are tested at unit level only (``config_design_hold``).
+     - ``tile_route_hold_commands`` tests one hold.
+   * - The loss rule of a one-way cut is tested for cuts of the child-to-parent
+       line only, on one seed and for a leaf chip, and after a failover with
+       both lines cut it is not tested.
+     - ``tile_cut_one_way`` uses a leaf chip, whose lost packets all have one
+       source.
+   * - ``tile_cut_one_way`` would fail on a packet that arrives whole despite
+       the cut. This has not been seen.
+     - It counts a packet as in progress when its first bit arrived before
+       the cut.
+   * - The ordering reason for the ``FIFO_LEVEL`` step of the one-way cut
+       recovery is not exercised.
+     - In both cuts of ``tile_cut_one_way`` the old parent's ``FIFO_LEVEL``
+       reads 0 at the first read, because the ``LOCK_LOST`` report reaches
+       the controller behind the child's packets.
+   * - A dropped hold write and more than one dropped command after a
+       one-way cut are not tested.
+     - ``tile_cut_queue`` covers one case, with one releasing write dropped
+       and sent again.
+   * - ``tile_cut_queue`` fails when two queue events come within 100 cycles,
+       and ``tile_failover`` and ``tile_failover_4x4`` fail when the flow
+       state changed within two characters of the cut.
+     - The tests cannot order such events and fail rather than guess.
+       ``tile_cut_queue`` takes each start-of-packet as decoded 52 cycles
+       after its arrival, the upper bound.
+   * - The return to XON at a soft link reset is tested at unit level only
+       with the receiver reset alone.
+     - ``link_unlock_xon`` resets receiver B alone, while a soft link reset
+       of a chip resets its transmitter and its receiver.
+   * - A test mode that ends by itself is tested on the tile only
+       (``tile_modes_port_test``), and a mode change that cuts a packet is not
+       tested.
+     - The link testbench cannot see ``PORT_TEST_TIME`` run out at the link
+       unit's ports, and it changes port modes only while the receiving side
+       is quiet.
+   * - A data character within one character of a port mode change could be
+       counted differently by the chip than by the port tests.
+     - The tests take a port's PRBS window from its own transmitter, from the
+       mode's first IDLE to the first character after it.
+   * - One probe from the stale end restores exact alignment after a relock
+       or soft link reset only if both directions of the link have equal
+       delay and the picker does not move between the PROBE's arrival and the
+       reply's. ``DELAY.asym`` may flag it.
+     - The stale end takes the far end's drift count (Nobeoka-ROC design,
+       Stale ports).
+   * - A soft link reset, a picker move between PROBE and reply and a probe
+       between two stale ends are not covered on the tile.
+     - ``tile_route_stale_probe`` covers a relock of the controller's link
+       only, with equal delays both ways, and the controller model has no soft
+       link reset of its own end. The rule is tested at unit level
+       (``timing_design_stale``).
+   * - Loss of lock under bit flips, and the specification's realignment order,
+       are exercised on the tile by one seed of ``tile_bitflips`` (6).
+     - Only on that seed do two realignments put eight errors in one lock
+       window.
+   * - A written ``LOCK_CFG`` value, and a field of 0 acting as 1, are not
+       exercised.
+     - No test writes a ``LOCK_CFG`` value other than the reset value.
+   * - The controller's own receiver model and the line monitors other than
+       the controller-side one lock after two commas and lose lock only on a
+       dead line.
+     - Only the controller-side line monitor and the port tests' line
+       watchers model lock as the specification states, with ``LOCK_CFG``
+       as the test last wrote it.
+   * - Where the specification is silent, the controller-side line monitor
+       does not pass on the comma that completes lock or the character that
+       loses it, drops a character still pending at the old alignment at a
+       loss of lock, and counts every decoded character in the lock window.
+     - The specification does not say how these characters are handled.
+   * - Where decoding the whole code-group and decoding it sub-block by
+       sub-block give different verdicts, the port tests compare only the
+       sum of ``CODE_ERR`` and ``DISP_ERR``.
+     - The two decodings split such an error differently between the two
+       counters.
+   * - Bit flips on the controller's own link are made only in bits a to d.
+     - The tile bench makes them in the controller's transmitted code.
+   * - ``tile_resets_link`` lengthens the line into a port during a soft link
+       reset to up to 39 cycles, beyond the specification's 13, and does not
+       check that the port decodes the far end's first character.
+     - It finds the start of the reset from the fall of ``link_tx``, which is
+       exact only when the fall is off the bit grid, and the specification
+       gives no exact offset from the release to the first commit.
+   * - K-groups dropped during a soft link reset and probe requests to a port
+       in reset are not tested, and loss below a reset port is checked against
+       a bound, not an exact count.
+     - ``tile_resets_link`` exercises only chip 0's ports (soft reset) and
+       chips 3 and 1 (chip reset).
+   * - A hit whose edge falls in the first cycle after a chip reset is not
+       checked by its stamp.
+     - The chip has no upstream port until it is bootstrapped again and its
+       local packets are discarded until then, so the hit is checked through
+       its ``adc_start``, ``CH_HITS`` and the ``TIME`` register.
+   * - ``tile_queue_overflow`` checks the dropping rule only while the
+       upstream path is held, with the chip's own hits out of the way before
+       the block.
+     - There the drops form one run.
+   * - No tile test stores a packet that found a full data FIFO at its
+       start-of-packet because room appeared before its end.
+     - ``tile_queue_overflow`` keeps the data FIFO full, with nothing
+       draining, while it checks the drops.
+   * - The 4,096-cycle spacing of FIFO_OVERFLOW reports and ``PKT_IN`` of the
+       overflowing port are not checked.
+     - The specification does not say whether a packet dropped at a full
+       queue counts as received.
+   * - ``PKT_IN`` and ``PKT_OUT`` are checked exactly only on a quiet tile
+       with one command at a time, ``KCHAR_OUT`` only against a bound of one
+       flow-control character per 128 characters, and ``XOFF_TIME`` is seen
+       only at zero.
+     - These are the checks of ``tile_modes_counters``, the test of the port
+       counters.
+   * - The register map of a chip below the root is not read.
+     - ``tile_bootstrap_regs`` runs on a single 64-channel chip
+       (``tile_1x1``), and the tests on the 2 x 2 tile read back only
+       ``ROUTE`` of each chip.
+   * - ``tile_modes_counters`` reads the channel counters of channels 0 to 7
+       only.
+     - It runs on the 2 x 2 tile of 8-channel chips. Counters above channel
+       7 are read for chosen channels by the tests on ``tile_1x1``.
+   * - The alignment figures of the 4 x 4 and 2 x 10 tiles and of
+       ``tile_align`` come from chips built with 8 channels.
+     - Alignment does not depend on the channel count, and such a chip
+       simulates several times faster.
+   * - CI does not run the target runs, which alone use the 2 x 10 tile, or
+       ``tile_markers_reset``.
+     - They are registered only with ``TILE_TARGETS=1``.
+       ``tile_markers_reset`` alone runs about 16.8 million cycles (2,196 s
+       of processor time).
+   * - The tile reference model reports a drop decision within 100 cycles of
+       a head becoming releasable as undecidable, and likewise a state within
+       its bands for a buffered record leaving, the sync load edge, the
+       trigger age below the root and the trigger slot. The drop-run tests
+       keep their hits clear of these bands.
+     - The specification gives the merge only an order and a rate, not the
+       cycle a head leaves, and gives neither the router's order between
+       sources nor the cycles from a sync's arrival to the end of its field
+       check.
+   * - ``tile_overflow_combined`` lets a head wait at most 30 cycles
+       (``fifo_slack``).
+     - This lets 8 channels fill the buffer within the 12,544 ticks in which
+       nothing is decidable.
+   * - For a ``PERIOD`` that is not a power of two the model needs ``PERIOD``
+       wider than the sync load range (about 1,740 cycles on the 2 x 2 tile).
+     - It takes each sync load cycle from the first firing after it.
+   * - The reset branch with such a ``PERIOD``, a ``PERIOD`` write between
+       firings and a power-of-two firing in the load cycle are modelled but
+       not reached by a tile test.
+     - ``tile_modes_periodic`` runs one seed, streaming readout and one
+       channel a chip.
+   * - The tile model predicts hit-buffer overflow and stale epochs only in
+       the tests that ask for it, and passes markers through its hit buffer
+       only where a test sets ``buffer_checked``.
+     - These are ``tile_buffer_full``, ``tile_buffer_stale`` and the
+       ``tile_overflow_*`` and ``tile_markers_*`` tests.
+   * - Saturation of a channel run by its span is not tested.
+     - A channel run is written within about ``HORIZON`` ticks of its first
+       hit, so its span cannot reach 2^17 - 1.
+   * - A buffer run saturating by span, a channel run taking a buffer run past
+       1023 and a run of exactly 1023 hits are modelled but reached by no
+       test.
+     - No test builds such a run.
+   * - ``tile_buffer_full`` in combined readout (``+combined=1``) is run only
+       by hand.
+     - It takes about 760,000 more cycles than in triggered readout.
+   * - The model cannot place the first drop of ``tile_overflow_stream``, so
+       the test checks the runs by a walk and takes the expected ``BUF_DROPS``,
+       BUFFER_DROP and RUN_SATURATED counts from the runs it sees.
+     - The specification does not give how many decided records wait between
+       the banks and the line while the output is held.
+   * - ``tile_overflow_combined`` does not catch a wrong sign of the buffer
+       run offset.
+     - Mutant M014 survives it and is killed only by its own unit test.
+   * - Two overflow rules of the interface specification (when a run
+       saturates, and one RUN_SATURATED event per run) were settled after
+       the design's behaviour was seen.
+     - They were decided while the tile model was extended to overflow.
+   * - Each outcome of a marker next to a pending buffer run is reached once,
+       on one seed, in triggered readout only.
+     - ``tile_markers_full`` is the only test of it, and in triggered
+       readout a run shows only as a summary's drop count.
+   * - No test drops a sync marker.
+     - The specification does not say what the matcher does with the Δ of a
+       sync whose marker it never reads.
+   * - A buffer run in a stale epoch is not tested.
+     - ``tile_markers_stale`` covers a channel drop run only.
+   * - ``tile_time_marker`` finds the root's sync load edge by a search over
+       ``SYNC_BASE``, and the model predicts markers next to a sync load only
+       when every load edge in its range gives the same markers, or after that
+       search.
+     - The specification places the load only relative to the field check.
+   * - The 32-bit stamp rebuild of the tile model misses a marker that
+       arrives between two compared windows.
+     - It uses the last marker seen in a compared window.
+   * - Trigger windows across the wrap are tested with the reset ``PRE`` and
+       ``POST`` only, and the trigger of age exactly L in that test is
+       accepted at the root only.
+     - ``tile_time_wrap`` has one window across the wrap in each of triggered
+       and combined readout.
+   * - The throughput target checks buffer runs only for the root chip and
+       the deepest chip.
+     - The other 14 chips go to triggered readout, which discards their
+       buffers.
+   * - No buffer run falls in the throughput target's measured window, so
+       its hit share reflects the report rule alone.
+     - Runs sit behind the 2,044 records already in the buffer.
+   * - The report-rule check of the throughput target assumes that fewer than
+       8 of a chip's own packets are held between the packet builder and the
+       line, and takes every record in the hit buffer in streaming readout as a
+       waiting event packet.
+     - It runs only in ``make throughput-target``, outside CI.
+   * - Code-density counter saturation at 2^32 - 1 is reached by no test.
+     - It needs 2^32 - 1 hits in one bin.
+   * - A ``FINE_SELECT`` write within two cycles of a hit is not modelled on
+       the tile.
+     - The specification lets such a hit be counted under either selection
+       (interface specification, Meeting requests).
+   * - Tile tests other than ``tile_fine_code_density`` take the whole span
+       up to a ``MODE`` write's reply as its window, which on a busy tile can
+       leave the model unable to place a periodic firing.
+     - Only ``tile_fine_code_density`` closes its ``MODE`` writes with a
+       ``TIME`` read that bounds the cycle of the write.
+   * - ``tile_fine_wrap`` assumes that its old-epoch hits still wait in the
+       channel FIFOs at the sync load. That was not measured.
+     - It relies on ``HORIZON`` 2000 against a load at most about 1,300
+       cycles after the deepest chip's edges.
+   * - The fine-time mutant row of the merge breaks the epoch test beside the
+       fine-time compare rather than the fine time alone, and the timing
+       unit's and the matcher's fine-time lines have no row.
+     - The fine-time rows cover the sampler, the channel's entry fine time,
+       the merge compare, the code-density sum and the packet builder's
+       tagged layout.
+   * - The channel bench uses ``HORIZON`` under 8 only without injections.
+     - The specification gives no lower limit for ``HORIZON``, below which
+       an injection cannot meet its deadline.
+   * - The channel bench does not test injections closer than five cycles,
+       changes of ``HOLDOFF``, ``SAMPLES`` or the source bits while a channel
+       is busy, discriminator edges at clock edges or a reset during a hit
+       sequence. It does not check the span of a drop run that crosses a
+       sync, and it checks counter events within two cycles of its model.
+     - The bench keeps to these bounds around a reference model written
+       from the specification alone.
+   * - Where an ID comes round with the same flag as its waiting summary, the
+       matcher bench could report a false missing summary. No matcher test
+       reaches that case.
+     - The bench takes the first of the two summaries to leave as the older.
+   * - A channel whose self source is off and which takes the cross fan-out
+       of its own edge is reached rarely on the tile (once in
+       ``tile_modes_cross_only`` on its seed).
+     - It needs the edge to come while the channel is busy and the channel
+       to be idle again in cycle *n* + 3.
+   * - The route change and the failover in flight, and the sync with hits
+       in the channel FIFOs, are reached only a few times in the suite.
+     - ``tile_route_change`` and ``tile_failover`` reach the first two once
+       or twice each, and ``tile_time_wrap`` reaches the sync four times.
+   * - Packet types and error classes are counted only for packets a chip
+       makes.
+     - Only a packet with hop count 0 counts, because every packet a chip
+       forwards has had its hop count raised (test plan, Cover points).
+   * - The covergroups ``cg_hit_samples`` and ``cg_readout_source`` read
+       channel 0's cover module, and ``cg_packet_type``, ``cg_error_class``,
+       ``cg_sample_index`` and ``cg_port_mode`` one port's, in every chip
+       bench, so their bins were not measured as intended.
+     - In Verilator 5.052 a covergroup that reads its module's variables
+       reads those of one instance for every instance. The fine-time
+       covergroups pass their values as arguments of ``sample()``, and the
+       older ones have not been changed, because that needs a full coverage
+       run to check.
+   * - Replies are matched by chip and register address, so a stray reply that
+       arrives while a command for the same chip and register is open is
+       taken as its reply and the failure names the other one.
+     - The command tasks of the tile bench match replies that way (test
+       plan, Replies at the controller).
+   * - A reply that arrives after the end of a test's final wait (3,000
+       cycles plus 600 a hop) is not seen.
+     - The test ends there.
+   * - ``in_subtree`` of the tile tests walks the parents without a bound.
+     - Verilator 5.052 miscompiled the bench's snake builder into a loop of
+       parents, which hung ``tile_long_route`` in zero simulated time, out of
+       the cycle watchdog's reach. The other parent walks are now bounded.
+   * - The testbench cannot reach into a chip by a hierarchical reference.
+     - The tile benches build the chip once per channel count as a Verilator
+       hierarchical block.
+   * - Verilator's ``IMPURE`` warning is waived for the tile benches.
+     - The test tasks are kept out of line and use the bench's variables. They
+       run only from initial processes.
+   * - A tile bench takes about 500 s of processor time to build (about 700 s
+       built for coverage).
+     - The chip library also compiles the tile model's classes, which it
+       does not use.
+   * - The logs of only five tile tests have been compared between the
+       hierarchical and the flat build of the chip in the tile benches.
+     - Those five gave the same logs and coverage counts, and the other tile
+       tests pass on the changed benches.
+   * - The front-end model can write a log of gigabytes from one faulty
+       stimulus.
+     - It reports an error in every cycle for a pulse asked for in the past.
+   * - The processor time that ``make ci`` prints leaves out a simulator
+       killed at a mutant copy's time limit.
+     - It counts only processes that its recipe waited for.
+   * - The optimization level of each unit bench (-O0, -O1 for the channel
+       and timing benches) may not give the least processor time on an idle
+       machine, and -O1 or -Os was not measured for some benches whose tests
+       take under 10 s.
+     - The levels were chosen from a coverage run on a loaded machine, where
+       ``link_tb``, ``builder_design`` and ``link_design`` came out nearly
+       even.
+   * - The merge proof is bounded at depth 11.
+     - Two PDR attempts at 8-bit time (4 and 2 live channels) were undecided
+       after about 6 and 10 minutes.
+   * - The merge proof assumes that a new head is less than a quarter of the
+       time range old.
+     - A stamp half the range away compares older both ways.
+   * - The matcher proof is unbounded only at reduced sizes and without sync.
+     - A PDR attempt without the added invariants was undecided after 329 s
+       of engine time.
+   * - The matcher proof does not catch a hit lost with no later hit leaving.
+     - It marks two hits of the solver's choice and proves that each leaves at
+       most once and never ahead of an earlier one.
+   * - The lowest-matching-ID rule is checked only by concurrent assertions
+       in simulation, up to the first sync, over the last two triggers per
+       slot.
+     - At the reduced size a bounded check did not finish frame 7, the first
+       in which a judged hit can leave, in 2 to 10 minutes with abc bmc3,
+       btormc or smtbmc.
+   * - Router order and progress are not proved with commands, soft link
+       resets, weights above 2 or a far end that starts more than 2 packets
+       after XOFF.
+     - The router proof excludes these, at its small sizes (4-packet FIFOs,
+       XOFF at 2, XON at 1).
+   * - Hold releases faster than one round of the round-robin can postpone a
+       router FIFO head without limit.
+     - The local reply that leads after a release moves the round-robin to
+       the local input, so the progress bound restarts at each release.
+   * - The split of the configuration unit into its command pipeline and its
+       register file was shown equivalent by Yosys ``equiv_induct`` only.
+     - eqy's partition step did not finish within 25 minutes.
