@@ -130,10 +130,10 @@ endif
 
 # Units whose flops drive their ports straight
 # Flops of the merge drive m_rec_data and low_water_epoch straight to the
-# ports, and those of the channel array drive fine_event, run_saturated_event
-# and m_head_data. Their routed layouts ended 0.015 ns and 0.006 ns short of
-# the hold budget at the fast corner with the common margin, so hold repair
-# aims higher in both.
-ifneq ($(filter $(NBK_TOP),nbk_merge nbk_channel_array),)
+# ports, those of the channel array fine_event, run_saturated_event and
+# m_head_data, and those of the timing unit's sync filter m_sync_age. Their
+# routed layouts ended 0.015, 0.006 and 0.007 ns short of the hold budget at
+# the fast corner with the common margin, so hold repair aims higher in them.
+ifneq ($(filter $(NBK_TOP),nbk_merge nbk_channel_array nbk_timing),)
 export HOLD_SLACK_MARGIN = 0.35
 endif
