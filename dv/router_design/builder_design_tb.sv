@@ -1,5 +1,6 @@
 // Packet builder tests: packet fields and CRC, fine-time hit layouts, reply
-// and error priority, and the error report limit against a cycle-by-cycle model
+// and error priority, the error report limit and delta-coded pairs against a
+// cycle-by-cycle model
 module nbk_builder_design_tb;
 
   import nbk_tb_pkg::*;
@@ -20,6 +21,8 @@ module nbk_builder_design_tb;
   always #5 clk = ~clk;
 
   logic [ 6:0] chip_id = 7'd42;
+  logic        mode_delta = 1'b0;
+  logic        reference_cut = 1'b0;
   logic        s_evt_valid = 1'b0;
   logic        s_evt_ready;
   logic [ 1:0] s_evt_kind = '0;
@@ -47,6 +50,8 @@ module nbk_builder_design_tb;
       .clk               (clk),
       .rst               (rst),
       .chip_id           (chip_id),
+      .mode_delta        (mode_delta),
+      .reference_cut     (reference_cut),
       .s_evt_valid       (s_evt_valid),
       .s_evt_ready       (s_evt_ready),
       .s_evt_kind        (s_evt_kind),
@@ -133,6 +138,56 @@ module nbk_builder_design_tb;
   logic   [63:0] model_event;
   logic   [ 1:0] model_event_kind;
 
+  // Delta coding in the model: the stage, the pair state of the event lane,
+  // the last hit record taken and the pairs since the last single hit
+  typedef struct {
+    logic [63:0] packet;
+    logic [1:0]  kind;
+    bit          pairable;
+    int          delta;
+    bit          fine;
+  } entry_t;
+
+  bit           model_stage_full = 0;
+  entry_t       model_stage;
+  entry_t       model_lane;
+  bit           model_lane_pair = 0;
+  bit           model_reference = 0;
+  int           model_reference_time;
+  logic   [5:0] model_reference_channel;
+  int           model_reference_sample;
+  bit           model_reference_fine;
+  int           model_pairs = 0;
+  int           model_pairs_formed = 0;
+
+  function automatic logic [63:0] make_pair(input logic [43:0] first, input int first_delta,
+                                            input logic [43:0] second, input int second_delta,
+                                            input logic fine);
+    return make_packet(
+        NBK_KIND_HIT,
+        {
+          first[43:38],
+          first[13:6],
+          7'(first_delta),
+          second[43:38],
+          second[13:6],
+          7'(second_delta),
+          fine ? NBK_FORMAT_PAIR_QUARTERS : NBK_FORMAT_PAIR_TICKS
+        }
+    );
+  endfunction
+
+  function automatic int record_time(input logic fine, input logic [1:0] q,
+                                     input logic [43:0] body);
+    return fine ? int'(body[37:14]) * 4 + int'(q) : int'(body[37:14]);
+  endfunction
+
+  function automatic bit cuts_reference(input logic [1:0] kind, input logic [43:0] body);
+    return kind == NBK_KIND_CTRL && (body[43:41] == NBK_SUB_DROP_RUN ||
+                                     body[43:41] == NBK_SUB_TIME_MARKER ||
+                                     body[43:41] == NBK_SUB_SYNC_MARKER);
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       model_count      = '{default: '0};
@@ -141,15 +196,24 @@ module nbk_builder_design_tb;
       model_reported   = '{default: 0};
       model_reply_full = 0;
       model_event_full = 0;
+      model_stage_full = 0;
+      model_lane_pair  = 0;
+      model_reference  = 0;
+      model_pairs      = 0;
     end else begin
-      automatic bit          waiting = model_event_full || s_evt_valid;
-      automatic int          report = -1;
-      automatic bit          expect_valid = 0;
-      automatic bit          reply_out = 0;
-      automatic bit          report_out = 0;
-      automatic bit          event_out = 0;
-      automatic logic [63:0] expect_data = '0;
-      automatic logic [ 1:0] expect_kind = '0;
+      automatic bit            waiting = model_event_full || model_stage_full || s_evt_valid;
+      automatic bit            expect_ready;
+      automatic bit            take;
+      automatic bit            move;
+      automatic bit            pair;
+      automatic entry_t        taken;
+      automatic int            report = -1;
+      automatic bit            expect_valid = 0;
+      automatic bit            reply_out = 0;
+      automatic bit            report_out = 0;
+      automatic bit            event_out = 0;
+      automatic logic   [63:0] expect_data = '0;
+      automatic logic   [ 1:0] expect_kind = '0;
 
       // Lowest class the rule lets report
       for (int index = 15; index >= 0; index--) begin
@@ -178,7 +242,9 @@ module nbk_builder_design_tb;
           expect_kind  = model_event_kind;
         end
       end
-      `NBK_CHECK_EQ(s_evt_ready, !model_event_full, "event ready");
+      expect_ready = mode_delta ? !(model_stage_full && model_event_full) :
+          !(model_stage_full || model_event_full);
+      `NBK_CHECK_EQ(s_evt_ready, expect_ready, "event ready");
       `NBK_CHECK_EQ(s_reply_ready, !model_reply_full, "reply ready");
       `NBK_CHECK(
           m_pkt_valid == expect_valid && (!expect_valid || (m_pkt_data == expect_data &&
@@ -217,13 +283,79 @@ module nbk_builder_design_tb;
         model_reply_full = 1;
         model_reply      = make_packet(NBK_KIND_CTRL, {NBK_SUB_REPLY, s_reply_payload});
       end
+
+      // Record taken in this cycle, against its reference
+      take = s_evt_valid && expect_ready;
+      taken.packet =
+          make_packet(s_evt_kind, event_body(s_evt_kind, s_evt_fine, s_evt_q, s_evt_body));
+      taken.kind = s_evt_kind;
+      taken.fine = s_evt_fine;
+      taken.delta = record_time(s_evt_fine, s_evt_q, s_evt_body) - model_reference_time;
+      taken.pairable = 0;
+      if (mode_delta && s_evt_kind == NBK_KIND_HIT && model_reference && !reference_cut &&
+          model_reference_fine == s_evt_fine && taken.delta >= 0 && taken.delta <= 127) begin
+        if (s_evt_body[43:38] == model_reference_channel && taken.delta == 0)
+          taken.pairable = int'(s_evt_body[5:4]) == model_reference_sample + 1;
+        else taken.pairable = s_evt_body[5:4] == 2'd0;
+      end
+
+      // Pair, move and take
+      move = model_stage_full && !model_event_full;
+      pair = model_event_full && model_lane.pairable && !event_out && model_stage_full &&
+          model_stage.pairable && model_pairs < 15 && !reference_cut;
       if (event_out) begin
+        if (model_lane_pair) model_pairs++;
+        else if (model_event_kind != NBK_KIND_CTRL) model_pairs = 0;
+      end
+      if (pair) begin
+        model_event = make_pair(
+          model_lane.packet[51:8],
+          model_lane.delta,
+          model_stage.packet[51:8],
+          model_stage.delta,
+          model_lane.fine
+        );
+        model_event_kind = NBK_KIND_HIT;
+        model_lane.pairable = 0;
+        model_lane_pair = 1;
+        model_stage_full = 0;
+        model_pairs_formed++;
+      end else if (move) begin
+        model_lane          = model_stage;
+        model_lane.pairable = model_stage.pairable && !reference_cut;
+        model_event         = model_stage.packet;
+        model_event_kind    = model_stage.kind;
+        model_lane_pair     = 0;
+        model_event_full    = 1;
+        model_stage_full    = 0;
+      end else if (event_out) begin
         model_event_full = 0;
-      end else if (s_evt_valid && !model_event_full) begin
-        model_event_full = 1;
-        model_event =
-            make_packet(s_evt_kind, event_body(s_evt_kind, s_evt_fine, s_evt_q, s_evt_body));
-        model_event_kind = s_evt_kind;
+      end
+      if (reference_cut) begin
+        model_lane.pairable  = 0;
+        model_stage.pairable = 0;
+      end
+      if (take && mode_delta) begin
+        model_stage      = taken;
+        model_stage_full = 1;
+      end else if (take) begin
+        model_event_full    = 1;
+        model_event         = taken.packet;
+        model_event_kind    = taken.kind;
+        model_lane_pair     = 0;
+        model_lane.pairable = 0;
+      end
+
+      // Reference
+      if (take && (s_evt_kind == NBK_KIND_HIT || s_evt_kind == NBK_KIND_TAG)) begin
+        model_reference = 1;
+        model_reference_time = record_time(s_evt_fine, s_evt_q, s_evt_body);
+        model_reference_channel = s_evt_body[43:38];
+        model_reference_sample  = (s_evt_fine && s_evt_kind == NBK_KIND_TAG) ? 0 :
+            int'(s_evt_body[5:4]);
+        model_reference_fine = s_evt_fine;
+      end else if ((take && cuts_reference(s_evt_kind, s_evt_body)) || reference_cut) begin
+        model_reference = 0;
       end
     end
   end
@@ -440,6 +572,7 @@ module nbk_builder_design_tb;
   // Drivers of the limit test, idle until switched on
   bit                 stream_on = 0;
   int                 ready_gap = -1;
+  int                 ready_period = 0;
   int                 ready_wait = 0;
   logic        [15:0] errors_on = '0;
   bit                 errors_full = 0;
@@ -467,6 +600,8 @@ module nbk_builder_design_tb;
     end else if (ready_gap > 0) begin
       m_pkt_ready = ready_wait == 0;
       ready_wait  = ready_wait == 0 ? $urandom_range(ready_gap, 1) - 1 : ready_wait - 1;
+    end else if (ready_period > 0) begin
+      m_pkt_ready = cycle_count % 64'(ready_period) == 0;
     end
 
     for (int index = 0; index < 16; index++) begin
@@ -616,12 +751,477 @@ module nbk_builder_design_tb;
     ready_gap   = -1;
   endtask
 
+
+  // Delta-coded pairs. The expected packets of the directed cases are built
+  // here from the records' stamps, with the pairs the specification forms
+  // for an output that takes one packet every READY_PERIOD cycles.
+  localparam int READY_PERIOD = 12;
+
+  typedef struct {
+    logic [1:0]  kind;
+    logic [43:0] body;
+    logic        fine;
+    logic [1:0]  q;
+  } record_t;
+
+  function automatic record_t hit_record(input logic [5:0] channel, input int stamp,
+                                         input logic [7:0] code, input logic [1:0] sample = 0,
+                                         input logic fine = 0, input logic [1:0] q = 0);
+    record_t record;
+    record.kind = NBK_KIND_HIT;
+    record.body = {channel, 24'(stamp), code, sample, 4'd0};
+    record.fine = fine;
+    record.q    = q;
+    return record;
+  endfunction
+
+  function automatic record_t tag_record(input logic [5:0] channel, input int stamp,
+                                         input logic [7:0] code, input logic fine = 0,
+                                         input logic [1:0] q = 0);
+    record_t record = hit_record(channel, stamp, code, 2'd0, fine, q);
+    record.kind      = NBK_KIND_TAG;
+    record.body[3:0] = 4'b0011;
+    return record;
+  endfunction
+
+  function automatic record_t time_marker(input logic [7:0] high);
+    record_t record;
+    record.kind = NBK_KIND_CTRL;
+    record.body = {NBK_SUB_TIME_MARKER, high, 2'd0, 31'd0};
+    record.fine = 0;
+    record.q    = 0;
+    return record;
+  endfunction
+
+  function automatic logic [63:0] single_of(input record_t record);
+    return make_packet(record.kind, event_body(record.kind, record.fine, record.q, record.body));
+  endfunction
+
+  function automatic int time_of(input record_t record);
+    return record_time(record.fine, record.q, record.body);
+  endfunction
+
+  // Pair of records first and second, where earlier is first's reference
+  function automatic logic [63:0] pair_of(input record_t earlier, input record_t first,
+                                          input record_t second);
+    return make_pair(
+        first.body,
+        time_of(
+            first
+        ) - time_of(
+            earlier
+        ),
+        second.body,
+        time_of(
+            second
+        ) - time_of(
+            first
+        ),
+        first.fine
+    );
+  endfunction
+
+  task automatic send_records(input record_t records[$]);
+    foreach (records[i])
+      send_event(records[i].kind, records[i].body, records[i].fine, records[i].q);
+  endtask
+
+  task automatic expect_packets(input logic [63:0] packets[$], input string what);
+    int waited = 0;
+    while (seen.size() < packets.size() && waited < READY_PERIOD * (packets.size() + 4)) begin
+      cycles(1);
+      waited++;
+    end
+    `NBK_CHECK_EQ(seen.size(), packets.size(), $sformatf("%s: packet count", what));
+    foreach (packets[i]) begin
+      if (seen.size() == 0) break;
+      expect_packet(packets[i], seen[0].kind, $sformatf("%s: packet %0d", what, i));
+    end
+    seen.delete();
+  endtask
+
+  // The example of the specification: a single packet, then a two-sample hit
+  // as one pair
+  task automatic phase_pair_example();
+    record_t first = hit_record(6'd5, 'h012345, 8'h9A);
+    record_t second = hit_record(6'd6, 'h012347, 8'h3C);
+    record_t third = hit_record(6'd6, 'h012347, 8'h3D, 2'd1);
+    chip_id       = 7'd3;
+    mode_delta    = 1'b1;
+    m_pkt_ready   = 1'b0;
+    reference_cut = 1'b1;
+    cycles(1);
+    reference_cut = 1'b0;
+    seen.delete();
+    send_records('{first, second});
+    fork
+      send_records('{third});
+    join_none
+    m_pkt_ready = 1'b1;
+    cycles(1);
+    m_pkt_ready = 1'b0;
+    cycles(4);
+    m_pkt_ready = 1'b1;
+    expect_packet(64'h00314048D166803A, NBK_KIND_HIT, "example, single packet");
+    expect_packet(64'h00318F010C7A01F3, NBK_KIND_HIT, "example, pair packet");
+    `NBK_CHECK_EQ(pair_of(first, second, third), 64'h00318F010C7A01F3, "bench pair of the example");
+    cycles(5);
+    `NBK_CHECK_EQ(seen.size(), 0, "no extra packets");
+    chip_id = 7'd42;
+  endtask
+
+  // Held output with close untagged records: 31 records in 16 packets, then
+  // a single one for the bound, and pairs again. Hits 10 and 11 are two
+  // samples of one hit, and a trigger summary between two pairs neither
+  // cuts the reference nor restarts the bound.
+  task automatic phase_pair_bound();
+    record_t        hits             [37];
+    record_t        summary;
+    record_t        records          [ $];
+    logic    [63:0] expected         [ $];
+    int             stamp = 'h00F000;
+    summary.kind = NBK_KIND_CTRL;
+    summary.body = {NBK_SUB_SUMMARY, 7'd13, 34'h2_0000_0001};
+    summary.fine = 1'b0;
+    summary.q    = 2'd0;
+    records.push_back(time_marker(8'h05));
+    for (int index = 1; index <= 36; index++) begin
+      if (index == 11) hits[index] = hit_record(6'd10, stamp, 8'(index), 2'd1);
+      else begin
+        stamp += index % 5 + 1;
+        hits[index] = hit_record(6'(index), stamp, 8'(index));
+      end
+      records.push_back(hits[index]);
+      if (index == 19) records.push_back(summary);
+    end
+    expected.push_back(single_of(records[0]));
+    expected.push_back(single_of(hits[1]));
+    for (int index = 2; index <= 30; index += 2) begin
+      expected.push_back(pair_of(hits[index-1], hits[index], hits[index+1]));
+      if (index == 18) expected.push_back(single_of(summary));
+    end
+    expected.push_back(single_of(hits[32]));
+    expected.push_back(pair_of(hits[32], hits[33], hits[34]));
+    expected.push_back(pair_of(hits[34], hits[35], hits[36]));
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    send_records(records);
+    expect_packets(expected, "bound");
+  endtask
+
+  // A tagged record leaves single and is the reference of the next one
+  task automatic phase_pair_tagged();
+    record_t        records [$];
+    logic    [63:0] expected[$];
+    records = '{
+        time_marker(8'h06),
+        hit_record(6'd1, 'h000100, 8'h11),
+        hit_record(6'd2, 'h000102, 8'h12),
+        tag_record(6'd3, 'h000104, 8'h13),
+        hit_record(6'd4, 'h000106, 8'h14),
+        hit_record(6'd5, 'h000107, 8'h15)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        single_of(records[2]),
+        single_of(records[3]),
+        pair_of(records[3], records[4], records[5])
+    };
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    send_records(records);
+    expect_packets(expected, "tagged");
+  endtask
+
+  // A delta of 127 fits, 128 does not, for entry B and then for entry A
+  task automatic phase_pair_delta();
+    record_t        records [$];
+    logic    [63:0] expected[$];
+    records = '{
+        time_marker(8'h07),
+        hit_record(6'd1, 1000, 8'h21),
+        hit_record(6'd2, 1127, 8'h22),
+        hit_record(6'd3, 1132, 8'h23),
+        hit_record(6'd4, 1135, 8'h24),
+        hit_record(6'd5, 1263, 8'h25),
+        hit_record(6'd6, 1264, 8'h26),
+        hit_record(6'd7, 1266, 8'h27)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        pair_of(records[1], records[2], records[3]),
+        single_of(records[4]),
+        single_of(records[5]),
+        pair_of(records[5], records[6], records[7])
+    };
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    send_records(records);
+    expect_packets(expected, "delta 127 and 128");
+  endtask
+
+  // Samples of one hit pair on their channel and delta 0, and a new hit at
+  // the time and channel of a sample 3 leaves single, because it would be
+  // read as sample 4
+  task automatic phase_pair_samples();
+    record_t        records [$];
+    logic    [63:0] expected[$];
+    records = '{
+        time_marker(8'h0B),
+        hit_record(6'd2, 1500, 8'h71),
+        hit_record(6'd9, 1510, 8'h72, 2'd0),
+        hit_record(6'd9, 1510, 8'h73, 2'd1),
+        hit_record(6'd9, 1510, 8'h74, 2'd2),
+        hit_record(6'd9, 1510, 8'h75, 2'd3),
+        hit_record(6'd9, 1510, 8'h76, 2'd0),
+        hit_record(6'd9, 1510, 8'h77, 2'd1),
+        hit_record(6'd4, 1512, 8'h78, 2'd0)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        pair_of(records[1], records[2], records[3]),
+        pair_of(records[3], records[4], records[5]),
+        single_of(records[6]),
+        pair_of(records[6], records[7], records[8])
+    };
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    send_records(records);
+    expect_packets(expected, "sample index");
+  endtask
+
+  // Fine time: deltas in quarter ticks, the later samples of a tagged hit
+  // pair against it, and a repeated sample 0 with its reference's channel
+  // and time leaves single
+  task automatic phase_pair_fine();
+    record_t        records [$];
+    logic    [63:0] expected[$];
+    records = '{
+        time_marker(8'h08),
+        hit_record(6'd1, 2000, 8'h31, 2'd0, 1'b1, 2'd3),
+        tag_record(6'd2, 2001, 8'h32, 1'b1, 2'd1),
+        hit_record(6'd2, 2001, 8'h33, 2'd1, 1'b1, 2'd1),
+        hit_record(6'd2, 2001, 8'h34, 2'd2, 1'b1, 2'd1),
+        hit_record(6'd9, 2020, 8'h35, 2'd0, 1'b1, 2'd0),
+        hit_record(6'd9, 2020, 8'h36, 2'd0, 1'b1, 2'd0),
+        hit_record(6'd9, 2031, 8'h37, 2'd0, 1'b1, 2'd2),
+        hit_record(6'd10, 2040, 8'h38, 2'd0, 1'b1, 2'd2)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        single_of(records[2]),
+        pair_of(records[2], records[3], records[4]),
+        single_of(records[5]),
+        single_of(records[6]),
+        pair_of(records[6], records[7], records[8])
+    };
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    send_records(records);
+    expect_packets(expected, "fine time");
+  endtask
+
+  // A reference cut in the cycle the second record moves into the lane and
+  // the third is taken: both lose their reference, and the fourth pairs
+  // against the third, which is its reference
+  task automatic phase_pair_cut();
+    record_t        records [$];
+    logic    [63:0] expected[$];
+    records = '{
+        time_marker(8'h09),
+        hit_record(6'd1, 3000, 8'h41),
+        hit_record(6'd2, 3001, 8'h42),
+        hit_record(6'd3, 3002, 8'h43),
+        hit_record(6'd4, 3003, 8'h44),
+        hit_record(6'd5, 3004, 8'h45)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        single_of(records[2]),
+        single_of(records[3]),
+        pair_of(records[3], records[4], records[5])
+    };
+    mode_delta = 1'b1;
+    seen.delete();
+    ready_period = READY_PERIOD;
+    fork
+      send_records(records);
+      begin
+        while (seen.size() < 2) cycles(1);
+        reference_cut = 1'b1;
+        cycles(1);
+        reference_cut = 1'b0;
+      end
+    join
+    expect_packets(expected, "reference cut");
+
+    // A cut in the cycle in which the second and third record would pair.
+    // Both leave single, and so does the fourth, which was taken after the
+    // cut cleared the reference.
+    records = '{
+        time_marker(8'h0A),
+        hit_record(6'd1, 3100, 8'h51),
+        hit_record(6'd2, 3101, 8'h52),
+        hit_record(6'd3, 3102, 8'h53),
+        hit_record(6'd4, 3103, 8'h54),
+        hit_record(6'd5, 3104, 8'h55),
+        hit_record(6'd6, 3105, 8'h56)
+    };
+    expected = '{
+        single_of(records[0]),
+        single_of(records[1]),
+        single_of(records[2]),
+        single_of(records[3]),
+        single_of(records[4]),
+        pair_of(records[4], records[5], records[6])
+    };
+    fork
+      send_records(records);
+      begin
+        while (seen.size() < 2) cycles(1);
+        cycles(1);
+        reference_cut = 1'b1;
+        cycles(1);
+        reference_cut = 1'b0;
+      end
+    join
+    expect_packets(expected, "reference cut at a pair");
+  endtask
+
+  // A record in the stage counts as waiting for the report limit: a report
+  // due by the cycle rule but not by the packet rule leaves after the event
+  task automatic phase_pair_report();
+    record_t record = hit_record(6'd7, 4000, 8'h61);
+    ready_period = 0;
+    m_pkt_ready  = 1'b1;
+    mode_delta   = 1'b1;
+    seen.delete();
+    raise_error(NBK_ERR_HOP_KILL, 6'd1, 3'd1);
+    expect_packet(make_report(NBK_ERR_HOP_KILL, 6'd1, 16'd1), NBK_KIND_CTRL, "first report");
+    cycles(NBK_ERR_HOLDOFF_CYCLES + 10);
+    s_evt_valid                       = 1'b1;
+    s_evt_kind                        = record.kind;
+    s_evt_body                        = record.body;
+    s_evt_fine                        = record.fine;
+    s_evt_q                           = record.q;
+    err_valid[NBK_ERR_HOP_KILL]       = 1'b1;
+    err_source[NBK_ERR_HOP_KILL*6+:6] = 6'd2;
+    err_count[NBK_ERR_HOP_KILL*3+:3]  = 3'd1;
+    `NBK_CHECK(s_evt_ready, "stage empty");
+    cycles(1);
+    s_evt_valid                 = 1'b0;
+    err_valid[NBK_ERR_HOP_KILL] = 1'b0;
+    expect_packet(single_of(record), NBK_KIND_HIT, "event in the stage first");
+    expect_packet(make_report(NBK_ERR_HOP_KILL, 6'd2, 16'd1), NBK_KIND_CTRL, "report after it");
+    cycles(5);
+    `NBK_CHECK_EQ(seen.size(), 0, "no extra packets");
+  endtask
+
+  // Random records, kinds, output rate, mode switches and cuts against the
+  // cycle-by-cycle model
+  task automatic phase_pair_random();
+    record_t record;
+    int      stamp = 5000;
+    logic    fine = 1'b0;
+    int      pairs_before = model_pairs_formed;
+    ready_period = 0;
+    ready_gap    = 6;
+    seen.delete();
+    fork
+      begin
+        for (int index = 0; index < 3000; index++) begin
+          int choice = $urandom_range(99, 0);
+          if (choice < 2) begin
+            record = time_marker(8'($urandom));
+          end else if (choice < 4) begin
+            // A sync marker lies between records of two formats
+            record.kind = NBK_KIND_CTRL;
+            record.body = {NBK_SUB_SYNC_MARKER, 41'($urandom)};
+            fine        = 1'($urandom_range(1, 0));
+          end else if (choice < 6) begin
+            record.kind = NBK_KIND_CTRL;
+            record.body = {NBK_SUB_SUMMARY, 41'($urandom)};
+          end else begin
+            stamp += $urandom_range(3, 0) == 0 ? $urandom_range(200, 0) : $urandom_range(4, 0);
+            record = hit_record(
+                6'($urandom_range(
+                    3, 0
+                )),
+                stamp,
+                8'($urandom),
+                2'($urandom_range(
+                    3, 0
+                ) == 0 ? $urandom_range(
+                    3, 0
+                ) : 0),
+                fine,
+                2'($urandom)
+            );
+            if ($urandom_range(9, 0) == 0)
+              record = tag_record(record.body[43:38], stamp, record.body[13:6], fine, record.q);
+          end
+          send_event(record.kind, record.body, record.fine, record.q);
+          if ($urandom_range(3, 0) == 0) cycles($urandom_range(30, 1));
+        end
+      end
+      begin
+        for (int index = 0; index < 400; index++) begin
+          cycles($urandom_range(200, 20));
+          if ($urandom_range(3, 0) == 0) mode_delta = !mode_delta;
+          else if ($urandom_range(1, 0) == 0) begin
+            reference_cut = 1'b1;
+            cycles($urandom_range(3, 1));
+            reference_cut = 1'b0;
+          end else ready_gap = $urandom_range(1, 0) != 0 ? 30 : 3;
+        end
+      end
+    join_any
+    disable fork;
+    reference_cut = 1'b0;
+    s_evt_valid   = 1'b0;
+    ready_gap     = 0;
+    cycles(200);
+    $display("random pairs: %0d pairs formed, %0d packets", model_pairs_formed - pairs_before,
+             seen.size());
+    `NBK_CHECK(model_pairs_formed - pairs_before > 100, "random run forms pairs");
+    ready_gap  = -1;
+    mode_delta = 1'b0;
+    seen.delete();
+  endtask
+
   initial begin
     `NBK_CHECK_EQ(crc_bits({56'd0, 72'h313233343536373839}, 72), 8'hF4, "reference CRC");
     cycles(5);
     rst = 1'b0;
     cycles(5);
-    if ($test$plusargs("limit")) begin
+    if ($test$plusargs("pairs")) begin
+      void'($urandom(nbk_tb_pkg::tb_seed()));
+      m_pkt_ready = 1'b1;
+      phase_packets();
+      phase_pair_example();
+      phase_pair_bound();
+      phase_pair_tagged();
+      phase_pair_delta();
+      phase_pair_samples();
+      phase_pair_fine();
+      phase_pair_cut();
+      phase_pair_report();
+      phase_pair_random();
+      ready_period = 0;
+      m_pkt_ready  = 1'b1;
+      mode_delta   = 1'b1;
+      phase_packets();
+    end else if ($test$plusargs("limit")) begin
       void'($urandom(nbk_tb_pkg::tb_seed()));
       phase_backlog();
       phase_quiet();

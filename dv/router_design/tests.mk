@@ -30,3 +30,7 @@ TEST_builder_design_smoke_ARGS := +seed=1 +timeout=200000
 TESTS += builder_design_limit
 TEST_builder_design_limit_BENCH := builder_design
 TEST_builder_design_limit_ARGS := +seed=3 +limit +timeout=600000
+
+TESTS += builder_design_pairs
+TEST_builder_design_pairs_BENCH := builder_design
+TEST_builder_design_pairs_ARGS := +seed=5 +pairs +timeout=600000
