@@ -94,6 +94,8 @@ module nbk_matcher_design_tb;
       .clk               (clk),
       .rst               (rst),
       .chip_id           (CHIP_ID),
+      .mode_delta        (1'b0),
+      .reference_cut     (1'b0),
       .s_evt_valid       (m_evt_valid && m_evt_ready && through_builder),
       .s_evt_ready       (builder_ready),
       .s_evt_kind        (m_evt_kind),

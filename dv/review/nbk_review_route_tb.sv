@@ -190,6 +190,8 @@ module nbk_review_route_tb;
       .clk(clk),
       .rst(rst),
       .chip_id(cfg_chip_id),
+      .mode_delta(1'b0),
+      .reference_cut(1'b0),
       .s_evt_valid(1'b0),
       .s_evt_ready(),
       .s_evt_kind(2'd0),
