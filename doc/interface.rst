@@ -1068,7 +1068,11 @@ reference with fine time, whose index field holds *q*, the index is 1). Any
 other entry is sample 0 of a new hit. A record that would be read wrongly by
 this rule never goes into a pair: a sample 0 whose channel and time equal
 those of its reference (an injected hit on the channel of the hit before
-it, with the same time) leaves in a single packet, which carries its index.
+it, with the same time), and a record that would be read as a fifth sample,
+leave in single packets, which carry their index. A record whose time is
+smaller than its reference's, or whose fine-time bit differs from its
+reference's, never goes into a pair either. Neither happens in the hit
+stream, and the builder checks both all the same.
 
 Pair forming
 ~~~~~~~~~~~~
@@ -1114,7 +1118,8 @@ least one hit packet in 16 a single one, which carries a full stamp.
 The reference is *cut* in every cycle in which the chip's upstream port
 changes and in every cycle of a soft link reset of the upstream port. Every
 hit record that is in the stage or the lane in such a cycle, or that the
-builder takes in it, has no reference. The chip's drop runs, time markers
+builder takes in it, has no reference. A record taken in such a cycle is
+still the reference of the hit record after it. The chip's drop runs, time markers
 and sync markers cut the reference of the next hit record as they pass the
 builder.
 
@@ -1136,7 +1141,9 @@ Decoding at the controller
 
 The controller keeps, for every chip, the time, channel and sample index of
 the last hit record it decoded from that chip, or no reference. A single hit
-packet gives its record's full stamp and sets the reference. A pair's entry
+packet gives its record's full stamp and sets the reference. Its time in
+quarter ticks is stamp x 4 + *q*, with *q* from bits [11:10] of an untagged
+packet and from bits [13:12] of a tagged one. A pair's entry
 A gets the reference's time plus delta A, in ticks or quarter ticks as the
 format says, and entry B that time plus delta B. The 24-bit stamp of an entry
 is its time (divided by 4 in quarter ticks, with *q* the remainder), and the
