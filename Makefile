@@ -108,14 +108,14 @@ SELECTED_TESTS := $(if $(T),$(T),$(TESTS))
 # make's job server, so JOBS bounds the compilers running at once.
 OUTPUT_GROUPS ?= $(JOBS)
 
-.PHONY: all lint lint-common lint-units lint-format elab elab-selftest test list-tests coverage ci model format format-check clean FORCE
+.PHONY: all lint lint-common lint-format elab elab-selftest test list-tests coverage ci model format format-check clean FORCE
 FORCE:
 
 all: lint test elab
 
 # Lint
 
-lint: lint-common lint-units lint-format
+lint: lint-common lint-format
 	@if [ -z "$(SHIPPED)" ]; then \
 	  echo "lint: FAILED, no shipped build list rtl/nbk_*.f"; exit 1; \
 	fi
@@ -135,21 +135,6 @@ lint-common:
 	  echo "lint: rtl/common/$$module.v"; \
 	  $(VERILATOR_LINT) +incdir+rtl/include rtl/common/$$module.v --top-module $$module || status=1; \
 	  $(SLANG_LINT) +incdir+rtl/include rtl/common/$$module.v --top $$module || status=1; \
-	done; \
-	if [ $$status -ne 0 ]; then echo "lint: FAILED"; fi; \
-	exit $$status
-
-# Units that no shipped build instantiates yet, each linted alone with the
-# wrappers
-LINT_UNITS := rtl/hitpath/nbk_fine_sampler.v
-
-lint-units:
-	@status=0; \
-	for source in $(LINT_UNITS); do \
-	  module=$$(basename $$source .v); \
-	  echo "lint: $$source"; \
-	  $(VERILATOR_LINT) -f rtl/common.f $$source --top-module $$module || status=1; \
-	  $(SLANG_LINT) -f rtl/common.f $$source --top $$module || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; fi; \
 	exit $$status

@@ -112,6 +112,7 @@ module nbk_config_design_tb;
   logic [7:0] cfg_inj_code;
   logic [1:0] cfg_inj_fine;
   logic cfg_fine;
+  logic cfg_delta;
   logic [63:0] cfg_inj_mask;
   logic [63:0] cfg_ch_enable;
   logic [10:0] cfg_run_room;
@@ -194,6 +195,7 @@ module nbk_config_design_tb;
       .cfg_inj_code       (cfg_inj_code),
       .cfg_inj_fine       (cfg_inj_fine),
       .cfg_fine           (cfg_fine),
+      .cfg_delta          (cfg_delta),
       .cfg_inj_mask       (cfg_inj_mask),
       .cfg_ch_enable      (cfg_ch_enable),
       .cfg_run_room       (cfg_run_room),
@@ -256,7 +258,7 @@ module nbk_config_design_tb;
       end
       8'h02: begin
         reset = 32'h4;
-        mask  = 32'h7F;
+        mask  = 32'h17F;
       end
       8'h03: access = ACCESS_WO;
       8'h04: mask = 32'h10F;
@@ -697,8 +699,8 @@ module nbk_config_design_tb;
       end
       check_equal("cfg_chip_id", cfg_chip_id, model_reg[8'h01]);
       check_equal("mode outputs", {
-                  cfg_fine, cfg_src_inject, cfg_src_periodic, cfg_src_cross, cfg_src_self,
-                  cfg_readout}, model_reg[8'h02]);
+                  cfg_delta, 1'b0, cfg_fine, cfg_src_inject, cfg_src_periodic, cfg_src_cross,
+                  cfg_src_self, cfg_readout}, model_reg[8'h02]);
       check_equal("cfg_failover_mask", cfg_failover_mask, model_reg[ADDR_ROUTE][3:0]);
       check_equal("cfg_hold", cfg_hold, model_reg[ADDR_ROUTE][8]);
       check_equal("cfg_command_mask", cfg_command_mask, model_reg[ADDR_COMMAND_MASK]);
@@ -1291,6 +1293,17 @@ module nbk_config_design_tb;
     repeat (4) @(negedge clk);
   endtask
 
+  task automatic test_delta();
+    send(1, ADDR_MODE, 32'h0000_0104);
+    send(0, ADDR_MODE, 0);
+    drain();
+    check_equal("cfg_delta after setting MODE.delta", cfg_delta, 1);
+    send(1, ADDR_MODE, 32'h0000_0004);
+    send(0, ADDR_MODE, 0);
+    drain();
+    check_equal("cfg_delta after clearing MODE.delta", cfg_delta, 0);
+  endtask
+
   task automatic test_fine();
     // MODE.fine is written, MODE.fine_active comes from the timing unit and
     // shows in the reply to a write as well
@@ -1519,6 +1532,7 @@ module nbk_config_design_tb;
 
     if (test_name == "fine") begin
       test_fine();
+      test_delta();
       repeat (10) @(negedge clk);
       check_equal("replies outstanding at the end", expected_replies.size(), 0);
       $display("test %s: %0d replies checked", test_name, replies_seen);

@@ -101,7 +101,7 @@ module nbk_link_tb;
       .lock_commas(lock_commas_``side), .m_sop_valid(m_sop_valid_``side), \
       .m_sop_kind(m_sop_kind_``side), .m_pkt_valid(m_pkt_valid_``side), \
       .m_pkt_data(m_pkt_data_``side), .m_pkt_kind(m_pkt_kind_``side), \
-      .m_pkt_crc_ok(m_pkt_crc_ok_``side), .m_pkt_abort(m_pkt_abort_``side), \
+      .m_pkt_crc_ok(m_pkt_crc_ok_``side), .m_pkt_abort(m_pkt_abort_``side), .m_sop_lost(), \
       .m_kg_valid(m_kg_valid_``side), .m_kg_type(m_kg_type_``side), .m_kg_value(m_kg_value_``side), \
       .m_kg_id(m_kg_id_``side), .m_kg_arrival(m_kg_arrival_``side), .m_kg_drift(m_kg_drift_``side), \
       .far_xoff(far_xoff_``side), .m_loop_valid(m_loop_valid_``side), \

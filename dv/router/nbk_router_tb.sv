@@ -84,6 +84,8 @@ module nbk_router_tb;
       .rx_pkt_abort       (rx_pkt_abort),
       .rx_locked          (rx_locked),
       .port_rst           (port_rst),
+      .rx_sop_lost        (4'b0000),
+      .mode_delta         (1'b0),
       .m_tx_valid         (m_tx_valid),
       .m_tx_ready         (m_tx_ready),
       .m_tx_pending       (),
