@@ -470,6 +470,48 @@ XOFF after a relock until the far end's state arrives would avoid the drop,
 but costs a pause of up to 128 characters after every relock, such as after
 every soft link reset of the far end, and we did not take it.
 
+Delta-coded pairs
+-----------------
+
+With ``MODE.delta`` on, the packet builder puts two untagged hit records
+into one hit packet whenever the router leaves a single hit waiting. The
+work is split so that no subtractor sits between the router's ready and the
+matcher. Every event first enters a one-record stage. In the cycle it is
+taken we subtract the time of the last hit record taken from the record's
+own time (26 bits, the stamp with *q* appended when the record has fine
+time), check that the difference fits in 7 bits and that the fine bits
+agree, and check the sample index against the reference's channel, time and
+index. The stage keeps the low 7 bits of the difference and one flag,
+*pairable*, that says all of this held and the record is untagged.
+
+The stage feeds the event lane, which holds the packet the router sees. A
+record moves from the stage into the lane when the lane is empty, and takes
+its flag along. When the lane holds a pairable single hit that the router
+does not take in this cycle, and the stage holds a pairable record, we write
+the pair packet over the lane and empty the stage. The pair's fields are all
+in flops by then (both codes and channels, both deltas, the format from the
+lane's fine bit), so the only new logic in that cycle is the header
+multiplexer and its CRC-8 tree. A pair in the lane is never pairable again,
+so a pair is never extended, and the router takes the lane whole, so a pair
+is never split. The stage's ready comes from flops alone. It does not open
+in the cycle in which a pair empties the stage, which delays by one cycle a
+record that was waiting anyway.
+
+The reference is the last hit record taken, of either kind. A drop run, a
+time marker or a sync marker taken clears it, and so does ``reference_cut``,
+which the chip raises for an upstream change and for a soft reset of the
+upstream port. A cut also clears the pairable flags of the stage and the
+lane, because both records were taken before the cut and a pair would
+otherwise span it. A hit record taken in the cycle of a cut gets no
+reference, but it is the reference of the record after it.
+
+A four-bit counter counts the pairs sent since the last single hit packet,
+tagged or not, and no pair is formed while it stands at 15. So at least one
+hit packet in 16 carries a full stamp.
+
+With ``MODE.delta`` off the stage is bypassed and an event goes straight
+into the lane, as in release 1.0.
+
 Configuration
 -------------
 
