@@ -13,7 +13,9 @@
 #   make gl-sim      synthesized netlist at GL_CHANNELS channels in Icarus:
 #                    bootstrap, register access and one hit over the link,
 #                    then fine time put in force by a sync and one hit with
-#                    fine time, with the three phases running throughout
+#                    fine time, then delta-coded stamps on and eight close
+#                    hits that leave partly in pairs, with the three phases
+#                    running throughout
 #   make gl-sim-rtl  the same test on the RTL
 #
 # FLOW_HOME names OpenROAD-flow-scripts' flow folder and PDK_ROOT holds

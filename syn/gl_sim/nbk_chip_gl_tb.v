@@ -17,7 +17,8 @@ module nbk_chip_gl_tb;
   parameter [6:0] SYNC_SEQUENCE = 7'd1;
   parameter integer HIT_WAIT_CYCLES = 2000;
   parameter integer TAIL_CYCLES = 400;
-  parameter integer WATCHDOG_CYCLES = 12000;
+  parameter integer BURST_WAIT_CYCLES = 3000;
+  parameter integer WATCHDOG_CYCLES = 16000;
 
   `include "nbk_gl_link.vh"
 
@@ -45,7 +46,9 @@ module nbk_chip_gl_tb;
   localparam [31:0] STREAMING_SELF = 32'h4;
   localparam [31:0] MODE_FINE = 32'h40;
   localparam [31:0] MODE_FINE_ACTIVE = 32'h80;
+  localparam [31:0] MODE_DELTA = 32'h100;
   localparam [31:0] ONE_CHANNEL = 32'd1 << CHANNEL;
+  localparam [31:0] ALL_CHANNELS = CHANNELS >= 32 ? 32'hFFFF_FFFF : (32'd1 << CHANNELS) - 32'd1;
   localparam [7:0] PULSE_LEVEL = 8'h6B;
 
   reg                   clk;
@@ -169,6 +172,8 @@ module nbk_chip_gl_tb;
   integer        expected = 0;
   integer        checked = 0;
   integer        time_index = -1;
+  integer        decode_from = -1;
+  event          scored;
 
   function [63:0] command_packet;
     input [6:0] chip;
@@ -256,7 +261,7 @@ module nbk_chip_gl_tb;
 
   task wait_for_packets;
     begin
-      while (checked < expected) @(negedge clk);
+      while (checked < expected) @(scored);
     end
   endtask
 
@@ -284,7 +289,10 @@ module nbk_chip_gl_tb;
 
   always @(negedge clk) begin
     while (checked < port[LINK_PORT].rx.packets) begin
-      if (checked >= expected) begin
+      follow_packet(checked, decode_from >= 0 && checked >= decode_from);
+      if (decode_from >= 0 && checked >= decode_from) begin
+        // Packets of the delta-coded burst are checked by their records
+      end else if (checked >= expected) begin
         errors = errors + 1;
         $display("ERROR unexpected packet %016h kind %0d at edge %0d",
                  port[LINK_PORT].rx.packet_bits[checked], port[LINK_PORT].rx.packet_kind[checked],
@@ -327,6 +335,7 @@ module nbk_chip_gl_tb;
       end
       checked = checked + 1;
     end
+    -> scored;
   end
 
   // Output checks
@@ -359,15 +368,36 @@ module nbk_chip_gl_tb;
   end
 
   // Converters
-  // Only our channel may start, once per hit, three cycles after the cycle
-  // of its discriminator edge. The answer comes ADC_CYCLES after the start.
+  // A channel may start once per hit, three cycles after the cycle of its
+  // discriminator edge. The answer comes ADC_CYCLES after the start.
   integer hit_edge = -1;
   integer hits = 0;
-  reg [7:0] adc_value = ADC_VALUE;
   integer adc_starts = 0;
   integer adc_start_edge = -1;
   integer adc_done_edge = -1;
   integer channel;
+  integer start_due[0:CHANNELS-1];
+  integer done_due[0:CHANNELS-1];
+  reg [7:0] adc_value[0:CHANNELS-1];
+
+  initial begin
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+      start_due[channel] = -1;
+      done_due[channel]  = -1;
+      adc_value[channel] = 8'h00;
+    end
+  end
+
+  task note_hit;
+    input integer which;
+    input integer cycle;
+    input [7:0] code;
+    begin
+      hits = hits + 1;
+      start_due[which] = cycle + 3;
+      adc_value[which] = code;
+    end
+  endtask
 
   always @(negedge clk) begin
     adc_done = {CHANNELS{1'b0}};
@@ -375,19 +405,24 @@ module nbk_chip_gl_tb;
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         if (adc_start[channel] === 1'b1) begin
           adc_starts = adc_starts + 1;
-          if (channel != CHANNEL || adc_starts > hits || hit_edge < 0 ||
-              edge_count != hit_edge + 3) begin
+          if (start_due[channel] < 0) begin
             errors = errors + 1;
-            $display("ERROR adc_start of channel %0d at edge %0d, expected channel %0d at %0d",
-                     channel, edge_count, CHANNEL, hit_edge + 3);
+            $display("ERROR adc_start of channel %0d at edge %0d without a hit", channel,
+                     edge_count);
+          end else if (edge_count != start_due[channel]) begin
+            errors = errors + 1;
+            $display("ERROR adc_start of channel %0d at edge %0d, expected at %0d", channel,
+                     edge_count, start_due[channel]);
           end
+          start_due[channel] = -1;
+          done_due[channel] = edge_count + ADC_CYCLES;
           adc_start_edge = edge_count;
-          adc_done_edge  = edge_count + ADC_CYCLES;
+          adc_done_edge = done_due[channel];
         end
-      end
-      if (edge_count == adc_done_edge) begin
-        adc_done[CHANNEL] = 1'b1;
-        adc_code[8*CHANNEL+:8] = adc_value;
+        if (edge_count == done_due[channel]) begin
+          adc_done[channel] = 1'b1;
+          adc_code[8*channel+:8] = adc_value[channel];
+        end
       end
     end
   end
@@ -438,7 +473,7 @@ module nbk_chip_gl_tb;
     integer index;
     begin
       index = expected - 1;
-      while (checked < expected && edge_count < hit_edge + HIT_WAIT_CYCLES) @(negedge clk);
+      while (checked < expected && edge_count < hit_edge + HIT_WAIT_CYCLES) @(scored);
       if (checked < expected) begin
         errors = errors + 1;
         $display("ERROR no hit packet %0d cycles after the discriminator edge", HIT_WAIT_CYCLES);
@@ -456,19 +491,277 @@ module nbk_chip_gl_tb;
     end
   endtask
 
-  // Test sequence
+  // Fine time of an edge
+  // Called in the cycle after the edge's, when window_time holds the
+  // instants of the edge's window. q is the first sample that comes after
+  // the edge. An edge that coincides with a sampling instant may be taken
+  // on either side of it, so every edge must keep FINE_MARGIN from every
+  // instant. The expected q then has one value, at zero delay and with the
+  // setup and hold window of real sampling flops alike.
   localparam real FINE_MARGIN = 0.5;
+
+  real    closest;
+  real    distance;
+  integer sample;
+
+  task take_window;
+    input [8*16-1:0] label;
+    input real edge_time;
+    input integer cycle;
+    output integer q;
+    begin
+      q = -1;
+      closest = edge_time - window_start;
+      for (sample = 3; sample >= 0; sample = sample - 1) begin
+        if (window_time[sample] > edge_time) q = sample;
+        distance = window_time[sample] - edge_time;
+        if (distance < 0.0) distance = -distance;
+        if (distance < closest) closest = distance;
+      end
+      $display("%0s: edge at %0.3f ns in cycle %0d, samples at %0.3f %0.3f %0.3f %0.3f ns", label,
+               edge_time - window_start, cycle, window_time[0] - window_start,
+               window_time[1] - window_start, window_time[2] - window_start,
+               window_time[3] - window_start);
+      $display("%0s: q %0d, %0.3f ns from the nearest sampling instant", label, q, closest);
+      if (window_time[0] <= window_start || window_time[1] <= window_time[0] ||
+          window_time[2] <= window_time[1] || window_time[3] <= window_time[2]) begin
+        errors = errors + 1;
+        $display("ERROR %0s: sampling instants out of order", label);
+      end
+      if (window_start > edge_time || q < 0 || closest < FINE_MARGIN) begin
+        errors = errors + 1;
+        $display("ERROR %0s: edge outside its window or within %0.3f ns of an instant", label,
+                 FINE_MARGIN);
+      end
+    end
+  endtask
+
+  // Hit record decoding
+  // We decode every hit packet as the controller does, so the burst's first
+  // record finds its reference in the fine-time hit before it. Times are in
+  // quarter ticks, 26 bits. Only the burst's records are kept.
+  localparam integer MAX_RECORDS = 16;
+  localparam integer TIME_MASK = 32'h03FF_FFFF;
+
+  reg           reference_valid = 1'b0;
+  integer       reference_time;
+  integer       reference_channel;
+  integer       reference_sample;
+  integer       record_channel    [0:MAX_RECORDS-1];
+  integer       record_time       [0:MAX_RECORDS-1];
+  reg     [7:0] record_code       [0:MAX_RECORDS-1];
+  integer       record_sample     [0:MAX_RECORDS-1];
+  integer       records = 0;
+  integer       pairs = 0;
+
+  task take_record;
+    input integer which;
+    input integer record_value;
+    input [7:0] code;
+    input integer sample_index;
+    input keep;
+    begin
+      reference_valid   = 1'b1;
+      reference_time    = record_value;
+      reference_channel = which;
+      reference_sample  = sample_index;
+      if (keep) begin
+        if (records < MAX_RECORDS) begin
+          record_channel[records] = which;
+          record_time[records]    = record_value;
+          record_code[records]    = code;
+          record_sample[records]  = sample_index;
+        end
+        records = records + 1;
+        $display("  record %0d: channel %0d, time %0d + %0d/4, code %02h, sample %0d", records - 1,
+                 which, record_value >> 2, record_value & 3, code, sample_index);
+      end
+    end
+  endtask
+
+  // A pair entry against the current reference
+  task take_entry;
+    input [5:0] which;
+    input [7:0] code;
+    input [6:0] delta;
+    input integer unit;
+    input keep;
+    begin
+      take_record(which, (reference_time + delta * unit) & TIME_MASK, code,
+                  which == reference_channel && delta == 7'd0 ? reference_sample + 1 : 0, keep);
+    end
+  endtask
+
+  task follow_packet;
+    input integer index;
+    input burst;
+    reg [63:0] bits;
+    reg [ 1:0] kind;
+    begin
+      bits = port[LINK_PORT].rx.packet_bits[index];
+      kind = port[LINK_PORT].rx.packet_kind[index];
+      if (burst) begin
+        $display("burst packet %0d at edge %0d: kind %0d %016h", index,
+                 port[LINK_PORT].rx.packet_edge[index], kind, bits);
+      end
+      if (kind == 2'd1) begin
+        case (bits[9:8])
+          2'd0: take_record(bits[51:46], {bits[45:22], bits[11:10]}, bits[21:14], bits[13:12],
+                            burst);
+          2'd1, 2'd2: begin
+            if (burst) pairs = pairs + 1;
+            if (burst && bits[9:8] != 2'd2) begin
+              errors = errors + 1;
+              $display("ERROR packet %0d: pair in ticks, but its records have fine time", index);
+            end
+            if (!reference_valid) begin
+              errors = errors + 1;
+              $display("ERROR packet %0d: pair without a reference, both records lost", index);
+            end else begin
+              take_entry(bits[51:46], bits[45:38], bits[37:31], bits[9:8] == 2'd1 ? 4 : 1, burst);
+              take_entry(bits[30:25], bits[24:17], bits[16:10], bits[9:8] == 2'd1 ? 4 : 1, burst);
+            end
+          end
+          default: begin
+            errors = errors + 1;
+            reference_valid = 1'b0;
+            $display("ERROR packet %0d: hit packet of format 3", index);
+          end
+        endcase
+      end else if (burst) begin
+        errors = errors + 1;
+        $display("ERROR packet %0d: kind %0d in the burst, where only untagged hits may come",
+                 index, kind);
+      end
+
+      // Drop runs, time markers and sync markers clear the reference
+      if (kind == 2'd0 && (bits[51:49] <= 3'd1 || bits[51:49] == 3'd3)) reference_valid = 1'b0;
+    end
+  endtask
+
+  // Delta-coded burst
+  // Each hit has a channel, a cycle counted from the burst's start and an
+  // edge offset in ns from that cycle's rising edge, and hits are planned
+  // in order of cycle and offset. The expected time of a hit comes from the
+  // stimulus alone, as the stamp of its cycle after the sync load and the q
+  // of its edge.
+  localparam integer BURST_HITS = 8;
+
+  integer burst_channel[0:BURST_HITS-1];
+  integer burst_cycle  [0:BURST_HITS-1];
+  real    burst_offset [0:BURST_HITS-1];
+  real    burst_time   [0:BURST_HITS-1];
+  integer burst_edge   [0:BURST_HITS-1];
+  integer burst_q      [0:BURST_HITS-1];
+  integer burst_scan;
+  integer sync_arrival;
+
+  initial begin
+    for (burst_scan = 0; burst_scan < BURST_HITS; burst_scan = burst_scan + 1) begin
+      burst_edge[burst_scan] = -1;
+      burst_q[burst_scan] = -1;
+    end
+  end
+
+  task plan_hit;
+    input integer index;
+    input integer which;
+    input integer cycle;
+    input real offset;
+    begin
+      burst_channel[index] = which;
+      burst_cycle[index]   = cycle;
+      burst_offset[index]  = offset;
+    end
+  endtask
+
+  function [7:0] burst_code;
+    input integer index;
+    burst_code = 8'h30 + 8'h11 * index;
+  endfunction
+
+  always @(negedge clk) begin
+    for (burst_scan = 0; burst_scan < BURST_HITS; burst_scan = burst_scan + 1) begin
+      if (burst_edge[burst_scan] >= 0 && edge_count == burst_edge[burst_scan] + 1) begin
+        take_window("burst hit", burst_time[burst_scan], burst_edge[burst_scan],
+                    burst_q[burst_scan]);
+      end
+    end
+  end
+
+  // Records leave in order of stamp, fine time and channel
+  integer want_channel[0:BURST_HITS-1];
+  integer want_time   [0:BURST_HITS-1];
+  reg [7:0] want_code [0:BURST_HITS-1];
+
+  task check_burst;
+    integer index;
+    integer other;
+    integer swap_channel;
+    integer swap_time;
+    reg [7:0] swap_code;
+    begin
+      for (index = 0; index < BURST_HITS; index = index + 1) begin
+        want_channel[index] = burst_channel[index];
+        want_time[index] = ((FINE_SYNC_BASE + burst_edge[index] - sync_arrival) * 4 +
+                            burst_q[index]) & TIME_MASK;
+        want_code[index] = burst_code(index);
+      end
+      for (index = 0; index < BURST_HITS; index = index + 1) begin
+        for (other = BURST_HITS - 1; other > index; other = other - 1) begin
+          if (want_time[other] < want_time[other-1] ||
+              (want_time[other] == want_time[other-1] &&
+               want_channel[other] < want_channel[other-1])) begin
+            swap_channel = want_channel[other];
+            swap_time = want_time[other];
+            swap_code = want_code[other];
+            want_channel[other] = want_channel[other-1];
+            want_time[other] = want_time[other-1];
+            want_code[other] = want_code[other-1];
+            want_channel[other-1] = swap_channel;
+            want_time[other-1] = swap_time;
+            want_code[other-1] = swap_code;
+          end
+        end
+      end
+
+      $display("burst: %0d records in %0d packets, %0d of them pairs", records,
+               port[LINK_PORT].rx.packets - decode_from, pairs);
+      if (records != BURST_HITS) begin
+        errors = errors + 1;
+        $display("ERROR burst: %0d records decoded, expected %0d", records, BURST_HITS);
+      end
+      if (pairs < 1) begin
+        errors = errors + 1;
+        $display("ERROR burst: no pair packet");
+      end
+      for (index = 0; index < BURST_HITS && index < records; index = index + 1) begin
+        if (record_channel[index] != want_channel[index] ||
+            record_time[index] != want_time[index] || record_code[index] !== want_code[index] ||
+            record_sample[index] != 0) begin
+          errors = errors + 1;
+          $display("ERROR burst record %0d: channel %0d time %0d code %02h sample %0d,", index,
+                   record_channel[index], record_time[index], record_code[index],
+                   record_sample[index]);
+          $display("  expected channel %0d time %0d code %02h sample 0", want_channel[index],
+                   want_time[index], want_code[index]);
+        end
+      end
+    end
+  endtask
+
+  // Test sequence
 
   integer port_index;
   integer bootstrap_cycles;
   integer stamp;
-  integer sync_arrival;
   reg     [31:0] jump;
   real           fine_edge_time;
-  real           closest;
-  real           distance;
   integer        fine_q;
-  integer        sample;
+  integer        burst_start;
+  integer        cycle;
+  integer        hit;
+  real           cycle_start;
 
   initial begin
     rst_n    = 1'b0;
@@ -522,7 +815,7 @@ module nbk_chip_gl_tb;
     // the stamp
     repeat (16) @(negedge clk);
     hit_edge = edge_count + 1;
-    hits = hits + 1;
+    note_hit(CHANNEL, hit_edge, ADC_VALUE);
     stamp = hit_edge - first_cycle;
     expect_packet(2'd1, hit_packet(NEW_ID, CHANNEL, stamp, ADC_VALUE, 2'd0), ~64'd0, -1);
     @(posedge clk);
@@ -556,44 +849,15 @@ module nbk_chip_gl_tb;
     wait_for_packets();
 
     // Fine-time hit
-    // An edge that coincides with a sampling instant may be taken on either
-    // side of it, so we keep the edge at least FINE_MARGIN from every
-    // instant. The expected q then has one value, at zero delay and with
-    // the setup and hold window of real sampling flops alike.
     repeat (16) @(negedge clk);
     @(posedge clk);
     #(FINE_OFFSET);
     disc[CHANNEL] = 1'b1;
     fine_edge_time = $realtime;
     hit_edge = edge_count;
-    hits = hits + 1;
-    adc_value = FINE_ADC_VALUE;
+    note_hit(CHANNEL, hit_edge, FINE_ADC_VALUE);
     while (edge_count != hit_edge + 1) @(negedge clk);
-
-    // q is the first sample of the window that comes after the edge
-    fine_q = -1;
-    closest = fine_edge_time - window_start;
-    for (sample = 3; sample >= 0; sample = sample - 1) begin
-      if (window_time[sample] > fine_edge_time) fine_q = sample;
-      distance = window_time[sample] - fine_edge_time;
-      if (distance < 0.0) distance = -distance;
-      if (distance < closest) closest = distance;
-    end
-    $display("fine hit: edge at %0.3f ns in cycle %0d, samples at %0.3f %0.3f %0.3f %0.3f ns",
-             fine_edge_time - window_start, hit_edge, window_time[0] - window_start,
-             window_time[1] - window_start, window_time[2] - window_start,
-             window_time[3] - window_start);
-    $display("fine hit: q %0d, %0.3f ns from the nearest sampling instant", fine_q, closest);
-    if (window_time[0] <= window_start || window_time[1] <= window_time[0] ||
-        window_time[2] <= window_time[1] || window_time[3] <= window_time[2]) begin
-      errors = errors + 1;
-      $display("ERROR fine hit: sampling instants out of order");
-    end
-    if (window_start > fine_edge_time || fine_q < 0 || closest < FINE_MARGIN) begin
-      errors = errors + 1;
-      $display("ERROR fine hit: edge outside its window or within %0.3f ns of an instant",
-               FINE_MARGIN);
-    end
+    take_window("fine hit", fine_edge_time, hit_edge, fine_q);
     stamp = FINE_SYNC_BASE + hit_edge - sync_arrival;
     expect_packet(2'd1, hit_packet(NEW_ID, CHANNEL, stamp, FINE_ADC_VALUE, fine_q[1:0]), ~64'd0,
                   -1);
@@ -604,8 +868,50 @@ module nbk_chip_gl_tb;
     disc[CHANNEL] = 1'b0;
     wait_for_hit(stamp);
 
+    // Delta-coded burst
+    // Eight hits within five cycles on every channel of the chip. The first
+    // goes out at once and the rest wait in the builder while the link is
+    // busy, so pairs form.
+    enable_reply = expected;
+    enable_next  = ALL_CHANNELS;
+    access(NEW_ID, 1'b1, CH_ENABLE_LO, ALL_CHANNELS, ALL_CHANNELS, 1'b0);
+    access(NEW_ID, 1'b1, MODE, STREAMING_SELF | MODE_FINE | MODE_DELTA,
+           STREAMING_SELF | MODE_FINE | MODE_FINE_ACTIVE | MODE_DELTA, 1'b0);
+    wait_for_packets();
+    decode_from = expected;
+
+    plan_hit(0, 2, 0, 1.2);
+    plan_hit(1, 6, 0, 6.0);
+    plan_hit(2, 0, 1, 10.5);
+    plan_hit(3, 5, 1, 14.0);
+    plan_hit(4, 7, 2, 2.5);
+    plan_hit(5, 3, 2, 2.5);
+    plan_hit(6, 1, 4, 8.8);
+    plan_hit(7, 4, 4, 13.0);
+
+    repeat (16) @(negedge clk);
+    burst_start = edge_count;
+    for (cycle = 0; cycle <= burst_cycle[BURST_HITS-1]; cycle = cycle + 1) begin
+      @(posedge clk);
+      cycle_start = $realtime;
+      for (hit = 0; hit < BURST_HITS; hit = hit + 1) begin
+        if (burst_cycle[hit] == cycle) begin
+          #(cycle_start + burst_offset[hit] - $realtime);
+          disc[burst_channel[hit]] = 1'b1;
+          burst_time[hit] = $realtime;
+          burst_edge[hit] = edge_count;
+          note_hit(burst_channel[hit], edge_count, burst_code(hit));
+        end
+      end
+    end
+    repeat (4) @(negedge clk);
+    disc = {CHANNELS{1'b0}};
+    while (records < BURST_HITS && edge_count < burst_start + BURST_WAIT_CYCLES) @(scored);
+
     // Quiet tail
+    // A doubled record would show here, one packet time after the last
     repeat (TAIL_CYCLES) @(negedge clk);
+    check_burst();
     if (adc_starts != hits) begin
       errors = errors + 1;
       $display("ERROR %0d conversions started, expected %0d", adc_starts, hits);
