@@ -102,10 +102,10 @@ fast / slow corner. The open items are in Known issues.
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels | reported | 423,451 (6.36 mm² with both SRAM macros); channel array 188,703, configuration 77,985 (register file 75,449, command pipeline 2,536), merge 55,087, matcher 34,464, router 21,668, link receivers 13,258 and transmitters 8,440 (four each), timing 10,143, packet builder 6,867, hit buffer 4,051, error collector 2,765, top-level glue 20 | `make synth` |
+| cells of the chip at 64 channels | reported | 425,493 (6.38 mm² with both SRAM macros); channel array 189,059, configuration 78,271 (register file 75,733, command pipeline 2,538), merge 55,124, matcher 34,694, router 21,627, link receivers 13,451 and transmitters 8,447 (four each), timing 10,090, packet builder 7,905, hit buffer 4,006, error collector 2,797, top-level glue 22 | `make synth` |
 | setup slack at 64 MHz before layout, slow / fast corner | not negative | +3.225 ns slow, +3.480 ns fast, on the phase-3 crossing into `clk` in every channel; the hit buffer's worst path +7.576 ns | `make synth` |
-| hold slack before layout, fast / slow corner | not negative | -0.235 ns fast, -0.574 ns slow before repair, only into the SRAM data inputs; +0.002 ns and +0.006 ns after the flow's hold repair (186 and 212 cells) | `make synth` |
-| gate-level netlist at 8 channels, from X | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q* | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, simulation 338 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
+| hold slack before layout, fast / slow corner | not negative | -0.250 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (185 and 207 cells) | `make synth` |
+| gate-level netlist at 8 channels, from X | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 270 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), `rst` at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
 | layout of the link receiver (4,851 cells), `rst` at depth 1 | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
