@@ -116,8 +116,8 @@ fast / slow corner. The open items are in Known issues.
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,061 cells placed), release 1.0 RTL | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (46,102 cells placed), release 1.0 RTL | the same | passes: setup +1.088 / +1.958 ns, hold +0.075 / +0.517 ns | `make pnr-unit PNR_UNIT=nbk_config` |
-| layout of the channel array at 8 channels with the phase clocks (35,414 cells) | the same | misses hold by 0.006 ns at the fast corner; every net routed, 0 DRC, setup +1.285 / +2.082 ns, hold +0.519 ns at the slow corner | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.0 ps slow (channel 0), 93.1 ps fast (channel 7), with buffer chains of 6 cells on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
+| layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 40 of 40 rows killed by their tests' own checks, none waived, six of them on fine-time lines | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,556 of 1,569), 98.8% of branches (804 of 814) | `make coverage` |
