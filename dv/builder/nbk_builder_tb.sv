@@ -269,12 +269,14 @@ module nbk_builder_tb;
   int             pairs = 0;
   int             pairs_by_format         [3];
   int             pairs_mode_off = 0;
+  int             pairs_behind_other = 0;
   int             records_out = 0;
   int             controls_out = 0;
   int             replies_out = 0;
   int             reports_out = 0;
   int             reports_by_class        [16];
   int             held_by_cycles = 0;
+  logic     [5:0] error_first_seen = '0;
   int             held_by_events = 0;
   string          hit_log = "";
 
@@ -591,6 +593,7 @@ module nbk_builder_tb;
       if (faults == '0) begin
         paired = 1;
         why_sole[WHY_PAIRED]++;
+        if (out) pairs_behind_other++;
         if (!mode_delta) pairs_mode_off++;
       end else begin
         if (faults[WHY_NO_REF_A]) lost_seen[lane_a.lost]++;
@@ -665,6 +668,7 @@ module nbk_builder_tb;
     for (int c = 0; c < 16; c++) begin
       if (!err_valid[c]) continue;
       if (!error_pending[c]) error_first[c] = err_source[6*c+:6];
+      if (!error_pending[c] && c == 4 && !reported[c]) error_first_seen = err_source[6*c+:6];
       error_pending[c] = 1;
       error_total[c]   = error_total[c] + int'(err_count[3*c+:3]);
       if (error_total[c] > 32'hFFFF) error_total[c] = 32'hFFFF;
@@ -958,6 +962,7 @@ module nbk_builder_tb;
              name, singles, pairs, pairs_by_format[1], pairs_by_format[2], controls_out,
              replies_out, replies_in, reports_out);
     $display("%s: sole pair faults%s", name, line);
+    $display("%s: pairs formed while a reply or report left %0d", name, pairs_behind_other);
     $display("%s: report cycles held by the hold-off %0d, by waiting events %0d", name,
              held_by_cycles, held_by_events);
     line = "";

@@ -417,12 +417,43 @@
     error_percent = 0;
     expect_tally(replies_out > 20 && reports_out > 10, "replies and reports between hits");
     expect_tally(pairs > 50, "pairs");
+    expect_tally(pairs_behind_other > 0, "pair formed while a reply or report left");
   endtask
 
   // Report limit while event packets wait, with FAILOVER held by neither rule
   task automatic test_reports();
     mode_delta = 1;
     step(2);
+
+    // Counts saturate at FFFF behind a held output, and a reset makes the next report due at once
+    error_classes = 16'h0010;
+    error_percent = 1000;
+    ready_mode = READY_OFF;
+    send_random(4);
+    step(20000);
+    error_percent = 0;
+    drain();
+    expect_tally(reports_by_class[4] == 1, "saturated report");
+    check_seen(make_packet(NBK_KIND_CTRL, {NBK_SUB_ERROR, 4'd4, error_first_seen, 16'hFFFF, 15'd0}),
+               "report with a saturated count");
+    error_classes = 16'h0010;
+    error_percent = 1000;
+    step(300);
+    error_percent = 0;
+    chip_reset();
+    error_next = 16'h0010;
+    step(5);
+    expect_tally(reports_by_class[4] == 2, "first report after reset");
+
+    // A slow output: reports wait for 32 event packets after the hold-off
+    error_classes = 16'h1008;
+    error_percent = 100;
+    ready_mode = READY_PULSES;
+    pulse_period = 150;
+    send_random(250);
+    step(20000);
+    expect_tally(held_by_events > 0, "report held by waiting events");
+
     error_percent = 200;
     error_classes = 16'h1208;
     stream_gap_max = 5;
@@ -435,7 +466,7 @@
     error_percent = 0;
     expect_tally(reports_by_class[3] > 3 && reports_by_class[12] > 3, "reports while events wait");
     expect_tally(reports_by_class[FAILOVER] > 20, "FAILOVER reports");
-    expect_tally(held_by_cycles > 0 && held_by_events > 0, "reports held by either rule");
+    expect_tally(held_by_cycles > 0, "report held by the hold-off");
   endtask
 
   // Release 1.0 packets with delta coding off
