@@ -275,6 +275,21 @@
     control_case(sync_marker(32'd1000, 7'd5, 2'd1), 2, 4, "PcSPS", "sync marker");
     control_case(summary_event(7'd9, 16'd2), 2, 4, "PcPP", "trigger summary");
     control_case(drop_run(24'(stream_stamp), 10'd5), 1, 3, "ScSP", "drop run after one record");
+    control_case(time_marker(8'h02, 2'd1), 0, 3, "cSP", "time marker with the builder empty");
+    control_case(sync_marker(32'd9, 7'd6, 2'd2), 1, 3, "ScSP", "sync marker after one record");
+    control_case(summary_event(7'd10, 16'd1), 1, 3, "ScPS", "trigger summary after one record");
+    control_case(summary_event(7'd11, 16'd1), 0, 3, "cPS", "trigger summary with the builder empty");
+
+    // A cut as a summary is taken: no hit record is taken in that cycle
+    send_reference(hit_event(9, 24'(stream_stamp), 8'h01, 0));
+    hit_log = "";
+    ready_mode = READY_OFF;
+    cut_position = AT_TAKE;
+    send(summary_event(7'd12, 16'd1));
+    send_close(3, 50);
+    held_run(8);
+    `NBK_CHECK(hit_log == (cut_reading == 1 ? "cPS" : "cSP"),
+               $sformatf("cut as a summary is taken: packets '%s'", hit_log));
 
     // Reset with records waiting
     send_reference(hit_event(9, 24'(stream_stamp), 8'h01, 0));
