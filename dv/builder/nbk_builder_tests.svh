@@ -78,6 +78,21 @@
         end
       end
     end
+
+    // Differences whose low seven bits are small
+    held_pair(hit_event(1, 24'h100000, 8'h11, 0), hit_event(2, 24'h110003, 8'h22, 0),
+              hit_event(3, 24'h110004, 8'h33, 0), "SSS", "delta A of 10003");
+    held_pair(hit_event(1, 24'h120000, 8'h11, 0), hit_event(2, 24'h120001, 8'h22, 0),
+              hit_event(3, 24'h120082, 8'h33, 0), "SSS", "delta B of 81");
+    held_pair(hit_event(1, 24'h130000, 8'h11, 0), hit_event(2, 24'h130100, 8'h22, 0),
+              hit_event(3, 24'h130101, 8'h33, 0), "SSS", "delta A of 100");
+    held_pair(hit_event(1, 24'h140000, 8'h11, 0, 1, 2'd3), hit_event(2, 24'h140020, 8'h22, 0, 1, 2'd0),
+              hit_event(3, 24'h140020, 8'h33, 0, 1, 2'd1), "SP", "delta A of 7D quarter ticks across a stamp step of 20");
+    held_pair(hit_event(1, 24'h150000, 8'h11, 0, 1, 2'd3), hit_event(2, 24'h150040, 8'h22, 0, 1, 2'd0),
+              hit_event(3, 24'h150040, 8'h33, 0, 1, 2'd1), "SSS", "delta A of FD quarter ticks");
+    held_pair(hit_event(1, 24'h160000, 8'h11, 0, 1, 2'd1), hit_event(2, 24'h16001F, 8'h22, 0, 1, 2'd0),
+              hit_event(3, 24'h16001F, 8'h33, 0, 1, 2'd1), "SP", "delta A of 7B quarter ticks");
+
     expect_tally(why_sole[WHY_DELTA_A] > 0 && why_sole[WHY_DELTA_B] > 0, "delta of 128");
     expect_tally(pairs_by_format[1] > 0 && pairs_by_format[2] > 0, "pairs in both units");
   endtask
@@ -527,6 +542,19 @@
     expect_tally(pairs > 300, "pairs");
   endtask
 
+  // Times that wrap past the 26 bits of a time in quarter ticks are smaller, so never paired
+  task automatic test_time_wrap();
+    mode_delta = 1;
+    step(2);
+    held_pair(hit_event(1, 24'hFFFFF0, 8'h11, 0), hit_event(2, 24'hFFFFFF, 8'h22, 0),
+              hit_event(3, 24'h000001, 8'h33, 0), "SSS", "B past the wrap in ticks");
+    held_pair(hit_event(1, 24'hFFFFFE, 8'h11, 0, 1, 2'd0), hit_event(2, 24'hFFFFFF, 8'h22, 0, 1, 2'd3),
+              hit_event(3, 24'h000000, 8'h33, 0, 1, 2'd0), "SSS", "B past the wrap in quarter ticks");
+    held_pair(hit_event(1, 24'hFFFFFF, 8'h11, 0, 1, 2'd3), hit_event(2, 24'h000000, 8'h22, 0, 1, 2'd0),
+              hit_event(3, 24'h000000, 8'h33, 0, 1, 2'd1), "SSS", "A past the wrap in quarter ticks");
+    expect_tally(why_sole[WHY_SMALLER_A] > 0 && why_sole[WHY_SMALLER_B] > 0, "time past the wrap");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "example": test_example();
@@ -541,6 +569,7 @@
       "reports": test_reports();
       "release1": test_release1();
       "random": test_random();
+      "time_wrap": test_time_wrap();
       default: `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
   endtask

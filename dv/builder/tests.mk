@@ -18,6 +18,11 @@ TESTS += builder_sample_index
 TEST_builder_sample_index_BENCH := builder_tb
 TEST_builder_sample_index_ARGS := +seed=103 +test=sample_index +timeout=200000
 
+TESTS += builder_time_wrap
+TEST_builder_time_wrap_BENCH := builder_tb
+TEST_builder_time_wrap_ARGS := +seed=114 +test=time_wrap +timeout=100000
+TEST_builder_time_wrap_XFAIL := the builder pairs a record with fine time whose time in quarter ticks has wrapped past 26 bits, so is smaller than its reference's
+
 TESTS += builder_held
 TEST_builder_held_BENCH := builder_tb
 TEST_builder_held_ARGS := +seed=104 +test=held +timeout=200000
@@ -62,3 +67,7 @@ TEST_builder_release1_ARGS := +seed=111 +test=release1 +timeout=400000
 TESTS += builder_random
 TEST_builder_random_BENCH := builder_tb
 TEST_builder_random_ARGS := +seed=112 +test=random +timeout=400000
+
+TESTS += builder_random_2
+TEST_builder_random_2_BENCH := builder_tb
+TEST_builder_random_2_ARGS := +seed=113 +test=random +timeout=400000
