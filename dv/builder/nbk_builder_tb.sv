@@ -278,6 +278,7 @@ module nbk_builder_tb;
   int             held_by_cycles = 0;
   logic     [5:0] error_first_seen = '0;
   int             held_by_events = 0;
+  int             held_by_stage = 0;
   string          hit_log = "";
 
   // Events taken, in order, for the decoder
@@ -309,16 +310,16 @@ module nbk_builder_tb;
     end
   endfunction
 
-  function automatic int report_due(input bit waiting);
+  function automatic int report_due(input bit waiting, input bit tally = 1);
     for (int c = 0; c < 16; c++) begin
       if (!error_pending[c]) continue;
       if (!reported[c] || c == FAILOVER) return c;
       if (cycle - report_cycle[c] < REPORT_CYCLES) begin
-        held_by_cycles++;
+        if (tally) held_by_cycles++;
         continue;
       end
       if (events_since[c] >= REPORT_EVENTS || !waiting) return c;
-      held_by_events++;
+      if (tally) held_by_events++;
     end
     return -1;
   endfunction
@@ -468,7 +469,7 @@ module nbk_builder_tb;
     decode_index   = (kind == NBK_KIND_TAG && expect_record.source.fine) ? 0 : int'(data[13:12]);
   endfunction
 
-  function automatic void count_packet(input logic [63:0] data, input bit mode_now);
+  function automatic void count_packet(input logic [63:0] data);
     if (lane_pair) begin
       pairs++;
       pairs_by_format[data[9:8]]++;
@@ -529,6 +530,7 @@ module nbk_builder_tb;
     end
     reply_may    = replies.size() > 0 || s_reply_valid;
     report_class = report_due(waiting);
+    if (report_class < 0 && report_due(lane_full || s_evt_valid, 0) >= 0) held_by_stage++;
     if (lane_full) lane_packet = lane_pair ? pair_packet(lane_a, lane_b) : single_packet(lane_a.source);
 
     if (out) begin
@@ -571,7 +573,7 @@ module nbk_builder_tb;
     end
 
     if (lane_taken) begin
-      count_packet(m_pkt_data, mode_delta);
+      count_packet(m_pkt_data);
       decode(m_pkt_kind, m_pkt_data);
       for (int c = 0; c < 16; c++) if (events_since[c] < REPORT_EVENTS) events_since[c]++;
     end
@@ -708,6 +710,7 @@ module nbk_builder_tb;
 
   int          cut_position = -1;
   bit          mode_off_at_pair = 0;
+  int          error_at_take = -1;
 
   // Builder state at the start of the cycle being driven
   function automatic at_t position_now();
@@ -796,6 +799,10 @@ module nbk_builder_tb;
     if (cut_position >= 0 && position_now() == cut_position) begin
       reference_cut = 1;
       cut_position  = -1;
+    end
+    if (error_at_take >= 0 && position_now() == AT_TAKE) begin
+      err_valid[error_at_take] = 1;
+      error_at_take = -1;
     end
     if (mode_off_at_pair && position_now() == AT_PAIR_CYCLE) begin
       mode_delta       = 0;
@@ -963,8 +970,8 @@ module nbk_builder_tb;
              replies_out, replies_in, reports_out);
     $display("%s: sole pair faults%s", name, line);
     $display("%s: pairs formed while a reply or report left %0d", name, pairs_behind_other);
-    $display("%s: report cycles held by the hold-off %0d, by waiting events %0d", name,
-             held_by_cycles, held_by_events);
+    $display("%s: report cycles held by the hold-off %0d, by waiting events %0d, of which by the stage alone %0d",
+             name, held_by_cycles, held_by_events, held_by_stage);
     line = "";
     for (int l = 0; l < LOST_COUNT; l++) begin
       lost_t lost = lost_t'(l);

@@ -40,7 +40,7 @@
     send(first);
     send(second);
     ready_mode = READY_OFF;
-    settle(20);
+    step(30);
     drain();
     expect_tail("cSSScTS", "examples without delta coding");
     check_seen(64'h00314048D166803A, "single packet without delta coding");
@@ -474,6 +474,13 @@
     error_next = 16'h0010;
     step(5);
     expect_tally(reports_by_class[4] == 2, "first report after reset");
+
+    // An event in the stage alone still counts as waiting
+    step(REPORT_CYCLES + 10);
+    error_at_take = 4;
+    send(hit_event(12, 24'h0A0000, 8'h12, 0));
+    step(10);
+    expect_tally(reports_by_class[4] == 3 && held_by_stage > 0, "report held by a record in the stage");
 
     // A slow output: reports wait for 32 event packets after the hold-off
     error_classes = 16'h1008;
