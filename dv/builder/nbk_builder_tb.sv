@@ -279,6 +279,9 @@ module nbk_builder_tb;
   logic     [5:0] error_first_seen = '0;
   int             held_by_events = 0;
   int             held_by_stage = 0;
+  int             new_reply_idle = 0;
+  int             new_reply_sent = 0;
+  int             new_reply_passed = 0;
   string          hit_log = "";
 
   // Events taken, in order, for the decoder
@@ -518,6 +521,8 @@ module nbk_builder_tb;
                s_evt_ready, mode_delta, reference_cut);
 
     // Offer
+    // A reply accepted in an earlier cycle must go first. A reply still at the input may or may
+    // not hold the other packets back in this cycle, because no cycle is given for it.
     reply_must = replies.size() > 0;
     if (reply_taken) begin
       reply_t item;
@@ -532,6 +537,12 @@ module nbk_builder_tb;
     report_class = report_due(waiting);
     if (report_class < 0 && report_due(lane_full || s_evt_valid, 0) >= 0) held_by_stage++;
     if (lane_full) lane_packet = lane_pair ? pair_packet(lane_a, lane_b) : single_packet(lane_a.source);
+
+    if (reply_may && !reply_must && m_pkt_ready && (report_class >= 0 || lane_full)) begin
+      if (!out) new_reply_idle++;
+      else if (replies.size() > 0 && m_pkt_data == reply_packet(replies[0].payload)) new_reply_sent++;
+      else new_reply_passed++;
+    end
 
     if (out) begin
       if (replies.size() > 0 && m_pkt_kind == NBK_KIND_CTRL &&
@@ -649,6 +660,9 @@ module nbk_builder_tb;
     end
 
     // Cut of the records held
+    // With cut_reading 2 a cut also parts the next record taken from every record taken before
+    // the cut, unless a hit record is taken in the cut cycle. Reading 1 takes the reference away
+    // only from the records held or taken in the cut cycle.
     if (reference_cut && cut_reading == 2 && !(evt_taken && taken[$].hit)) begin
       chain_valid = 0;
       chain_lost  = LOST_CUT_BEFORE;
@@ -970,6 +984,8 @@ module nbk_builder_tb;
              replies_out, replies_in, reports_out);
     $display("%s: sole pair faults%s", name, line);
     $display("%s: pairs formed while a reply or report left %0d", name, pairs_behind_other);
+    $display("%s: with a new reply at the input and a packet due, the output idled %0d, sent the reply %0d, sent another packet %0d",
+             name, new_reply_idle, new_reply_sent, new_reply_passed);
     $display("%s: report cycles held by the hold-off %0d, by waiting events %0d, of which by the stage alone %0d",
              name, held_by_cycles, held_by_events, held_by_stage);
     line = "";

@@ -155,7 +155,7 @@
     expect_tally(why_sole[WHY_FINE] > 0, "fine-time bit differs");
   endtask
 
-  // Close untagged records behind a held output; ready comes for one cycle in every period
+  // Close untagged records on different channels
   task automatic send_close(input int count, input int first_channel = 0);
     for (int i = 0; i < count; i++) begin
       stream_stamp += 1 + (i % 3);
@@ -163,6 +163,7 @@
     end
   endtask
 
+  // Holds the output, then gives it one cycle in every period until the builder is empty
   task automatic held_run(input int period);
     int waited = 0;
     ready_mode = READY_OFF;
@@ -210,7 +211,7 @@
     end
   endtask
 
-  // The bound of 15 pairs, and its reset by a with_tag single packet
+  // The bound of 15 pairs, and its reset by a tagged single packet
   task automatic test_bound();
     mode_delta = 1;
     step(2);
