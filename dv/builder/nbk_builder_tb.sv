@@ -725,6 +725,7 @@ module nbk_builder_tb;
   int          cut_position = -1;
   bit          mode_off_at_pair = 0;
   int          error_at_take = -1;
+  int          mode_flip_percent = 0;
 
   // Builder state at the start of the cycle being driven
   function automatic at_t position_now();
@@ -814,6 +815,7 @@ module nbk_builder_tb;
       reference_cut = 1;
       cut_position  = -1;
     end
+    if (mode_flip_percent > 0 && $urandom_range(999) < mode_flip_percent) mode_delta = !mode_delta;
     if (error_at_take >= 0 && position_now() == AT_TAKE) begin
       err_valid[error_at_take] = 1;
       error_at_take = -1;

@@ -528,8 +528,10 @@
 
   // Long random run with delta coding on
   task automatic test_random();
+    bit mode_writes = $test$plusargs("mode_writes");
     mode_delta = 1;
     step(2);
+    if (mode_writes) mode_flip_percent = 5;
     gap_percent = 15;
     reply_percent = 5;
     error_percent = 3;
@@ -547,7 +549,10 @@
     cut_percent = 0;
     reply_percent = 0;
     error_percent = 0;
+    mode_flip_percent = 0;
+    mode_delta = 1;
     expect_tally(pairs > 300, "pairs");
+    if (mode_writes) expect_tally(why_sole[WHY_DIRECT] > 0 && pairs_mode_off > 0, "MODE.delta writes");
   endtask
 
   // Times that wrap past the 26 bits of a time in quarter ticks are smaller, so never paired

@@ -71,3 +71,7 @@ TEST_builder_random_ARGS := +seed=112 +test=random +timeout=400000
 TESTS += builder_random_2
 TEST_builder_random_2_BENCH := builder_tb
 TEST_builder_random_2_ARGS := +seed=113 +test=random +timeout=400000
+
+TESTS += builder_random_modes
+TEST_builder_random_modes_BENCH := builder_tb
+TEST_builder_random_modes_ARGS := +seed=115 +test=random +mode_writes +timeout=400000
