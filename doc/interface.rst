@@ -1119,7 +1119,9 @@ The reference is *cut* in every cycle in which the chip's upstream port
 changes and in every cycle of a soft link reset of the upstream port. Every
 hit record that is in the stage or the lane in such a cycle, or that the
 builder takes in it, has no reference. A record taken in such a cycle is
-still the reference of the hit record after it. The chip's drop runs, time markers
+still the reference of the hit record after it. A record that is only held
+in the stage or the lane in such a cycle is not, so the first hit record
+taken after a cut cycle in which no hit record was taken has no reference. The chip's drop runs, time markers
 and sync markers cut the reference of the next hit record as they pass the
 builder.
 

@@ -234,7 +234,6 @@ module nbk_builder_tb;
 
   longint         cycle = 0;
   bit             trace = 0;
-  int             cut_reading = 2;
   int             next_id = 0;
 
   bit             lane_full = 0;
@@ -660,10 +659,9 @@ module nbk_builder_tb;
     end
 
     // Cut of the records held
-    // With cut_reading 2 a cut also parts the next record taken from every record taken before
-    // the cut, unless a hit record is taken in the cut cycle. Reading 1 takes the reference away
-    // only from the records held or taken in the cut cycle.
-    if (reference_cut && cut_reading == 2 && !(evt_taken && taken[$].hit)) begin
+    // A cut also parts the next record taken from every record taken before the cut, unless a
+    // hit record is taken in the cut cycle
+    if (reference_cut && !(evt_taken && taken[$].hit)) begin
       chain_valid = 0;
       chain_lost  = LOST_CUT_BEFORE;
     end
@@ -1016,7 +1014,6 @@ module nbk_builder_tb;
     foreach (reports_by_class[c]) reports_by_class[c] = 0;
     if (!$value$plusargs("test=%s", name)) name = "example";
     trace = $test$plusargs("trace");
-    if (!$value$plusargs("cut_reading=%d", cut_reading)) cut_reading = 2;
     rst = 1;
     step(4);
     rst = 0;

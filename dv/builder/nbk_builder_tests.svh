@@ -240,9 +240,7 @@
   endtask
 
   // Reference cuts at every builder position, then at random
-  task automatic cut_case(input at_t position, input string literal_pattern,
-                          input string pattern_after_cut, input int count);
-    string pattern = (cut_reading == 1) ? literal_pattern : pattern_after_cut;
+  task automatic cut_case(input at_t position, input string pattern, input int count);
     send_reference(hit_event(9, 24'(stream_stamp), 8'h01, 0));
     hit_log = "";
     ready_mode = READY_OFF;
@@ -275,15 +273,15 @@
     step(2);
 
     // A cut in the cycle the pair would form: both records leave single
-    cut_case(AT_PAIR_CYCLE, "SSPS", "SSSP", 5);
+    cut_case(AT_PAIR_CYCLE, "SSSP", 5);
     // A cut as the first record is taken: it cannot be A, but is the reference of the next
-    cut_case(AT_TAKE, "SP", "SP", 3);
+    cut_case(AT_TAKE, "SP", 3);
     // A cut while the first record is in the stage, as the second is taken
-    cut_case(AT_STAGE, "SSP", "SSP", 4);
+    cut_case(AT_STAGE, "SSP", 4);
     // A cut while a pair waits in the lane and a record in the stage
-    cut_case(AT_LANE_PAIR, "PSPS", "PSSP", 6);
+    cut_case(AT_LANE_PAIR, "PSSP", 6);
     // A cut with the builder empty
-    cut_case(AT_EMPTY, "PS", "SP", 3);
+    cut_case(AT_EMPTY, "SP", 3);
 
     // Drop runs and markers cut the reference of the next hit record, summaries do not
     control_case(drop_run(24'(stream_stamp), 10'd5), 2, 4, "PcSPS", "drop run");
@@ -304,7 +302,7 @@
     send(summary_event(7'd12, 16'd1));
     send_close(3, 50);
     held_run(8);
-    `NBK_CHECK(hit_log == (cut_reading == 1 ? "cPS" : "cSP"),
+    `NBK_CHECK(hit_log == "cSP",
                $sformatf("cut as a summary is taken: packets '%s'", hit_log));
 
     // Reset with records waiting
@@ -341,7 +339,6 @@
     end
     for (int l = LOST_RESET; l < LOST_COUNT; l++) begin
       lost_t lost = lost_t'(l);
-      if (l == LOST_CUT_BEFORE && cut_reading == 1) continue;
       expect_tally(lost_seen[l] > 0, $sformatf("record without reference by %s", lost.name()));
     end
     expect_tally(why_sole[WHY_CUT] > 0, "cut in the pair cycle alone");

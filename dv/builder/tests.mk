@@ -21,7 +21,6 @@ TEST_builder_sample_index_ARGS := +seed=103 +test=sample_index +timeout=200000
 TESTS += builder_time_wrap
 TEST_builder_time_wrap_BENCH := builder_tb
 TEST_builder_time_wrap_ARGS := +seed=114 +test=time_wrap +timeout=100000
-TEST_builder_time_wrap_XFAIL := the builder pairs a record with fine time whose time in quarter ticks has wrapped past 26 bits, so is smaller than its reference's
 
 TESTS += builder_held
 TEST_builder_held_BENCH := builder_tb
@@ -34,15 +33,6 @@ TEST_builder_bound_ARGS := +seed=105 +test=bound +timeout=200000
 TESTS += builder_cuts
 TEST_builder_cuts_BENCH := builder_tb
 TEST_builder_cuts_ARGS := +seed=106 +test=cuts +timeout=300000
-
-# The specification can be read to keep a record held in the stage or lane
-# at a cut as the reference of the next record taken after the cut. This test
-# runs the reference cuts under that reading, which the builder does not
-# follow.
-TESTS += builder_cuts_literal
-TEST_builder_cuts_literal_BENCH := builder_tb
-TEST_builder_cuts_literal_ARGS := +seed=106 +test=cuts +cut_reading=1 +timeout=300000
-TEST_builder_cuts_literal_XFAIL := the specification (Pair forming) does not say whether a record taken after a cut has the record held at the cut as its reference, and the builder gives it none
 
 TESTS += builder_fine
 TEST_builder_fine_BENCH := builder_tb

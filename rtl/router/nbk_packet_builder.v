@@ -197,8 +197,11 @@ module nbk_packet_builder (
       SAMPLE_ZERO : event_packet[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO];
 
   // Delta and sample index against the reference
-  wire [NBK_PAIR_TIME_W-1:0] evt_delta = evt_time - reference_time_reg;
-  wire evt_delta_fits = (evt_delta[NBK_PAIR_TIME_W-1:NBK_DELTA_W] == {TIME_HIGH_W{1'b0}}) &&
+  // The borrow bit keeps a time below the reference's, such as one that
+  // wrapped past 26 bits, from reading as a small delta
+  wire [NBK_PAIR_TIME_W:0] evt_difference = {1'b0, evt_time} - {1'b0, reference_time_reg};
+  wire [NBK_PAIR_TIME_W-1:0] evt_delta = evt_difference[NBK_PAIR_TIME_W-1:0];
+  wire evt_delta_fits = (evt_difference[NBK_PAIR_TIME_W:NBK_DELTA_W] == {(TIME_HIGH_W + 1) {1'b0}}) &&
       (s_evt_fine == reference_fine_reg);
   wire evt_next_sample = (evt_channel == reference_channel_reg) && (evt_time == reference_time_reg);
   wire evt_sample_good = evt_next_sample ?
