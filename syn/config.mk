@@ -120,6 +120,13 @@ export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 endif
 
+# The configuration unit with its fine-time status registers ended global
+# routing with 23 overflowing edges, mostly on Metal3 and Metal5, while half
+# of each layer was held back. It holds back 40 % instead.
+ifeq ($(NBK_TOP),nbk_config)
+export ROUTING_LAYER_ADJUSTMENT = 0.4
+endif
+
 # Phase clocks
 # CTS balances each clock tree on its own, so the small phase trees would
 # reach the sampling flops about 0.85 ns before the tree of clk. A buffer
