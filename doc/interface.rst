@@ -1699,15 +1699,17 @@ follows:
   A loss with its own slot that happens while a loss is pending writes one
   marker into that slot with both counts and the pending class.
 * A packet without a reservation that ends in the cycle in which a pending
-  loss is written counts as arriving at a full FIFO, and its loss adds to
-  the marker written in that cycle.
+  loss is written counts as arriving at a full FIFO (and in
+  ``FIFO_OVERFLOW``), and its loss adds to the marker written in that cycle.
+* Losses of one port in one cycle go into one marker, whose class is that of
+  any one of them.
 
 A marker therefore never overflows a FIFO and never changes its place in the
 stream, and the XOFF budget holds. Markers are not rate-limited, do not pass
 the error-report limiter and are not counted in their class's reports. The
 port's counters (``CRC_ERR``, ``ABORT``, ``FIFO_OVERFLOW`` and the rest)
 count every event as without delta coding. Markers take data FIFO slots, so
-they count in ``FIFO_LEVEL``, and they leave upstream like any other packet
+they count in ``FIFO_LEVEL`` and toward XOFF, and they leave upstream like any other packet
 of the port, counted in ``PKT_OUT`` of the upstream port.
 
 A start-of-packet can be corrupted into a data character, into a code error
@@ -1717,6 +1719,11 @@ first data character that arrives while no packet is open, and for no
 further one until a start-of-packet, an idle or another K-character has been
 decoded or a packet has ended complete. The characters left of a packet that
 was cut are not counted again.
+
+Commands are not bound upstream, so a command that is dropped (hop kill,
+``CMD_ENABLE``, a full command queue) writes no marker. A loss of lock that
+cuts an open packet counts two losses, the lock and the packet, in one
+marker of class LOCK_LOST.
 
 A loss of lock writes a marker even when no packet was open, because packets
 that start while the port is unlocked are never seen. The marker is written
