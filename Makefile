@@ -25,6 +25,8 @@
 #                                               Verilator's makefile)
 #   BENCH_link_tb_MAIN  := dv/link/main.cpp    (optional, own C++ main in
 #                                               place of Verilator's --main)
+#   BENCH_link_tb_AFTER := link_design         (optional, a bench that must
+#                                               be built first, see below)
 #
 #   TESTS += link_basic
 #   TEST_link_basic_BENCH   := link_tb
@@ -198,8 +200,16 @@ elab-selftest:
 # timing bench took 42 s plus 202 s at -O0, and 58 s plus 41 s at -O1).
 bench_opt = $(BENCH_$(1)_OPT)
 
+# Two tile benches with the same channel count hold the same chip library,
+# which is most of their C++. Built at the same time, both compile it, so the
+# second one waits for the first and takes the library from the compiler
+# cache. The wait applies only when a cache is installed and both benches
+# are needed by the selected tests.
+SELECTED_BENCHES := $(sort $(foreach test,$(SELECTED_TESTS),$(TEST_$(test)_BENCH)))
+bench_after = $(if $(OBJCACHE),$(filter $(BENCH_$(1)_AFTER),$(SELECTED_BENCHES)))
+
 define BENCH_RULES
-$$(BENCH_DIR)/$(1)/sim: FORCE
+$$(BENCH_DIR)/$(1)/sim: FORCE $(if $(call bench_after,$(1)),| $$(BENCH_DIR)/$(call bench_after,$(1))/sim)
 	@mkdir -p $$(BENCH_DIR)/$(1)
 	@echo "build: $(1)"
 	@start=$$$$SECONDS; \

@@ -66,6 +66,9 @@ $(eval $(call TILE_BENCH,tile_2x2,-GROWS=2 -GCOLS=2))
 $(eval $(call TILE_BENCH,tile_2x2_8,-GROWS=2 -GCOLS=2 -GNCH=8 $(TILE_REDUCED_FLAGS)))
 $(eval $(call TILE_BENCH,tile_1x1,-GROWS=1 -GCOLS=1))
 
+# Same chip library as the bench named, taken from the compiler cache
+BENCH_tile_2x2_AFTER := tile_1x1
+
 TESTS += tile_bootstrap_regs
 TEST_tile_bootstrap_regs_BENCH := tile_1x1
 TEST_tile_bootstrap_regs_ARGS := +seed=1 +test=tile_bootstrap_regs +timeout=3000000
@@ -101,6 +104,8 @@ TEST_tile_link_reset_ARGS := +seed=8 +test=tile_link_reset +timeout=1000000
 # Alignment target: 50 draws on a 4x4 tile and on a 2x10 tile
 $(eval $(call TILE_BENCH,tile_4x4,-GROWS=4 -GCOLS=4 -GNCH=8 $(TILE_REDUCED_FLAGS)))
 $(eval $(call TILE_BENCH,tile_2x10,-GROWS=2 -GCOLS=10 -GNCH=8 $(TILE_REDUCED_FLAGS)))
+BENCH_tile_4x4_AFTER := tile_2x2_8
+BENCH_tile_2x10_AFTER := tile_4x4
 
 # Three draws on the 4 x 4 tile in every run. The 2 x 10 tile and the 50-draw
 # target runs are registered only with TILE_TARGETS=1 and run by align-target
