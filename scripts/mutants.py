@@ -426,14 +426,21 @@ def copy_tree(destination):
 
 def run_tests(tree, tests, jobs, groups, timeout):
     """Run tests in a copied tree; returns {test: raw outcome or None}."""
-    # Variables given to an outer make (COVERAGE, BUILD) must not reach the copies
+    # Variables given to an outer make (COVERAGE, BUILD) must not reach the
+    # copies. Make exports its command-line variables to the environment as
+    # well as in MAKEFLAGS, so they are dropped from both. An inherited BUILD
+    # would make a copy build its mutated bench in the outer run's folder.
+    words = os.environ.get("MAKEFLAGS", "").split()
+    outer = words[words.index("--") + 1:] if "--" in words else []
+    given = {word.split("=", 1)[0] for word in outer if "=" in word}
     environment = {name: value for name, value in os.environ.items()
-                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
+                   and name not in given}
     environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     # Flags and C++ split as in the coverage run, so that the compiler cache
     # serves every file a mutation leaves unchanged
     command = ["make", "--no-print-directory", "test", f"T={' '.join(tests)}", "COVERAGE=1",
-               "MUTANT=1", f"JOBS={jobs}", f"OUTPUT_GROUPS={groups}"]
+               "MUTANT=1", "BUILD=build", f"JOBS={jobs}", f"OUTPUT_GROUPS={groups}"]
     with open(os.path.join(tree, "run.log"), "w", encoding="utf-8") as log:
         process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
