@@ -1,43 +1,41 @@
 # Trigger matcher against its window-matching model
 
-BENCHES += matcher_tb
-BENCH_matcher_tb_F := dv/matcher/nbk_matcher_tb.f
-BENCH_matcher_tb_TOP := nbk_matcher_tb
-BENCH_matcher_tb_OPT := -O0
-BENCH_matcher_tb_FLAGS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+# The tests run on the formal tests' bench, which is this testbench with the
+# proofs' exactly-once and lowest-ID properties bound in, so it is built once
+MATCHER_BENCH := formal_props_matcher_tb
 
 TESTS += matcher_wrap
-TEST_matcher_wrap_BENCH := matcher_tb
+TEST_matcher_wrap_BENCH := $(MATCHER_BENCH)
 TEST_matcher_wrap_ARGS := +seed=11 +test=wrap +timeout=200000
 
 TESTS += matcher_exact_L
-TEST_matcher_exact_L_BENCH := matcher_tb
+TEST_matcher_exact_L_BENCH := $(MATCHER_BENCH)
 TEST_matcher_exact_L_ARGS := +seed=12 +test=exact_L +timeout=100000
 
 TESTS += matcher_quiet
-TEST_matcher_quiet_BENCH := matcher_tb
+TEST_matcher_quiet_BENCH := $(MATCHER_BENCH)
 TEST_matcher_quiet_ARGS := +seed=13 +test=quiet +timeout=100000
 
 TESTS += matcher_held
-TEST_matcher_held_BENCH := matcher_tb
+TEST_matcher_held_BENCH := $(MATCHER_BENCH)
 TEST_matcher_held_ARGS := +seed=14 +test=held +timeout=200000
 
 TESTS += matcher_dropruns
-TEST_matcher_dropruns_BENCH := matcher_tb
+TEST_matcher_dropruns_BENCH := $(MATCHER_BENCH)
 TEST_matcher_dropruns_ARGS := +seed=15 +test=dropruns +timeout=300000
 
 TESTS += matcher_random
-TEST_matcher_random_BENCH := matcher_tb
+TEST_matcher_random_BENCH := $(MATCHER_BENCH)
 TEST_matcher_random_ARGS := +seed=16 +test=random +timeout=600000
 
 TESTS += matcher_sync
-TEST_matcher_sync_BENCH := matcher_tb
+TEST_matcher_sync_BENCH := $(MATCHER_BENCH)
 TEST_matcher_sync_ARGS := +seed=17 +test=sync +timeout=200000
 
 TESTS += matcher_flood
-TEST_matcher_flood_BENCH := matcher_tb
+TEST_matcher_flood_BENCH := $(MATCHER_BENCH)
 TEST_matcher_flood_ARGS := +seed=18 +test=flood +timeout=200000
 
 TESTS += matcher_fine
-TEST_matcher_fine_BENCH := matcher_tb
+TEST_matcher_fine_BENCH := $(MATCHER_BENCH)
 TEST_matcher_fine_ARGS := +seed=19 +test=fine +timeout=200000
