@@ -107,11 +107,14 @@ $(eval $(call TILE_BENCH,tile_2x10,-GROWS=2 -GCOLS=10 -GNCH=8 $(TILE_REDUCED_FLA
 BENCH_tile_4x4_AFTER := tile_2x2_8
 BENCH_tile_2x10_AFTER := tile_4x4
 
-# Three draws on the 4 x 4 tile in every run. The 2 x 10 tile and the 50-draw
-# target runs are registered only with TILE_TARGETS=1 and run by align-target
+# Two draws on the 4 x 4 tile in every run, the bootstrap delays and one set
+# of new delays and phases with its probe. A further draw only repeats the
+# second with other values, which the 50-draw target runs do. The 2 x 10 tile
+# and the target runs are registered only with TILE_TARGETS=1 and run by
+# align-target
 TESTS += tile_align_4x4
 TEST_tile_align_4x4_BENCH := tile_4x4
-TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=3 +hops=6 +timeout=2000000
+TEST_tile_align_4x4_ARGS := +seed=11 +test=tile_align +draws=2 +hops=6 +timeout=2000000
 TEST_tile_align_4x4_TIMEOUT := 900
 
 ifdef TILE_TARGETS
