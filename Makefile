@@ -31,6 +31,7 @@
 #   TEST_link_basic_ARGS    := +seed=7 +test=basic
 #   TEST_link_basic_TIMEOUT := 300             (optional, seconds of wall clock)
 #   TEST_link_basic_XFAIL   := reason          (optional, known failure)
+#   TEST_link_basic_NOCOVER := 1               (optional, no data for make coverage)
 #
 # A test without a bench gives TEST_<name>_CMD, a command run from the top
 # of the tree. A bench list usually takes -f rtl/common.f, -f
@@ -226,7 +227,7 @@ endef
 test_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$(TEST_$(1)_ARGS))),1)
 test_command = $(if $(TEST_$(1)_BENCH),$(BENCH_DIR)/$(TEST_$(1)_BENCH)/sim \
   +verilator+rand+reset+2 +verilator+seed+$(call test_seed,$(1)) \
-  $(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/$(1).dat) \
+  $(if $(COVERAGE),$(if $(TEST_$(1)_NOCOVER),,+verilator+coverage+file+$(TEST_DIR)/$(1).dat)) \
   $(TEST_$(1)_ARGS),$(TEST_$(1)_CMD))
 
 define TEST_RULES
@@ -281,7 +282,9 @@ list-tests:
 # instances and continuous assignments, for which Verilator makes no line or
 # branch points, so they would show as never simulated.
 COVERAGE_EXCLUDE := *_checker.sv rtl/top/nbk_chip.v rtl/hitpath/nbk_merge_group.v rtl/config/nbk_config.v
-COVERAGE_TESTS := $(foreach test,$(SELECTED_TESTS),$(if $(TEST_$(test)_BENCH),$(test)))
+# A test with TEST_<name>_NOCOVER set checks the cover points themselves on a
+# made-up stimulus, so its data is left out.
+COVERAGE_TESTS := $(foreach test,$(SELECTED_TESTS),$(if $(TEST_$(test)_BENCH),$(if $(TEST_$(test)_NOCOVER),,$(test))))
 
 coverage:
 	@status=0; \

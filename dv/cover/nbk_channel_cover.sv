@@ -33,7 +33,9 @@ module nbk_channel_cover (
   // Sampled only on events, because 64 channels a chip sampling every cycle
   // slow the tile benches down. Verilator 5.052 evaluates coverpoints with
   // the values after the clock edge, so the event's values are held at the
-  // edge and sampled at the falling edge.
+  // edge and sampled at the falling edge. They go in as arguments of
+  // sample(), because a covergroup that reads its module's variables reads
+  // those of one instance for every instance.
   logic       start_taken;
   logic       hit_taken;
   logic [1:0] readout_reg;
@@ -50,18 +52,18 @@ module nbk_channel_cover (
     hit_samples_reg <= hit_samples;
   end
 
-  covergroup cg_readout_source;
-    readout_mode: coverpoint readout_reg {
+  covergroup cg_readout_source with function sample (logic [1:0] mode, logic [1:0] started_by);
+    readout_mode: coverpoint mode {
       bins streaming = {0}; bins triggered = {1}; bins combined = {2};
     }
-    source: coverpoint hit_source_reg {
+    source: coverpoint started_by {
       bins cross_trigger = {0}; bins self_trigger = {1}; bins periodic = {2}; bins injection = {3};
     }
     readout_x_source: cross readout_mode, source;
   endgroup
 
-  covergroup cg_hit_samples;
-    samples: coverpoint hit_samples_reg {
+  covergroup cg_hit_samples with function sample (logic [1:0] count);
+    samples: coverpoint count {
       bins one = {0}; bins two = {1}; bins three = {2}; bins four = {3};
     }
   endgroup
@@ -70,8 +72,8 @@ module nbk_channel_cover (
   cg_hit_samples    samples = new;
 
   always @(negedge clk) begin
-    if (start_taken) readout_source.sample();
-    if (hit_taken) samples.sample();
+    if (start_taken) readout_source.sample(readout_reg, hit_source_reg);
+    if (hit_taken) samples.sample(hit_samples_reg);
   end
 
 endmodule

@@ -43,7 +43,9 @@ module nbk_chip_packet_cover (
   // Our simulator (5.052) evaluates coverpoints with the values after the
   // clock edge, so a packet sampled at the edge it is taken would be
   // counted as whatever follows it. We hold the packet's fields in
-  // registers at the edge and sample them at the falling edge.
+  // registers at the edge and sample them at the falling edge. The fields go
+  // in as arguments of sample(), because a covergroup that reads its
+  // module's variables reads those of one port of one chip for all of them.
   logic       type_taken;
   logic       class_taken;
   logic       index_taken;
@@ -63,8 +65,8 @@ module nbk_chip_packet_cover (
     sample_index    <= data[13:12];
   end
 
-  covergroup cg_packet_type;
-    packet: coverpoint packet_type_reg {
+  covergroup cg_packet_type with function sample (logic [3:0] value);
+    packet: coverpoint value {
       bins hit = {0};
       bins tagged_hit = {1};
       bins time_marker = {2};
@@ -79,8 +81,8 @@ module nbk_chip_packet_cover (
     }
   endgroup
 
-  covergroup cg_error_class;
-    class_code: coverpoint error_class {
+  covergroup cg_error_class with function sample (logic [3:0] value);
+    class_code: coverpoint value {
       bins conv_timeout = {0};
       bins late_done = {1};
       bins channel_drop = {2};
@@ -100,8 +102,8 @@ module nbk_chip_packet_cover (
     }
   endgroup
 
-  covergroup cg_sample_index;
-    index: coverpoint sample_index {
+  covergroup cg_sample_index with function sample (logic [1:0] value);
+    index: coverpoint value {
       bins first = {0}; bins second = {1}; bins third = {2}; bins fourth = {3};
     }
   endgroup
@@ -111,9 +113,9 @@ module nbk_chip_packet_cover (
   cg_sample_index sample_indices = new;
 
   always @(negedge clk) begin
-    if (type_taken) packet_types.sample();
-    if (class_taken) error_classes.sample();
-    if (index_taken) sample_indices.sample();
+    if (type_taken) packet_types.sample(packet_type_reg);
+    if (class_taken) error_classes.sample(error_class);
+    if (index_taken) sample_indices.sample(sample_index);
   end
 
 endmodule

@@ -18,7 +18,9 @@ module nbk_link_tx_cover (
   wire active = reset_seen && !rst;
 
   // Our simulator evaluates coverpoints with the values after the clock
-  // edge, so the mode is held at the edge and sampled at the falling edge
+  // edge, so the mode is held at the edge and sampled at the falling edge.
+  // It goes in as the argument of sample(), because a covergroup that reads
+  // its module's variables reads those of one transmitter for all of them.
   logic       boundary_taken;
   logic [1:0] mode_sampled;
   initial boundary_taken = 1'b0;
@@ -28,8 +30,8 @@ module nbk_link_tx_cover (
     mode_sampled   <= mode_reg;
   end
 
-  covergroup cg_port_mode;
-    mode: coverpoint mode_sampled {
+  covergroup cg_port_mode with function sample (logic [1:0] value);
+    mode: coverpoint value {
       bins normal = {0}; bins loopback = {1}; bins prbs = {2};
     }
   endgroup
@@ -37,7 +39,7 @@ module nbk_link_tx_cover (
   cg_port_mode port_modes = new;
 
   always @(negedge clk) begin
-    if (boundary_taken) port_modes.sample();
+    if (boundary_taken) port_modes.sample(mode_sampled);
   end
 
   // A packet waits for the far end's XON
