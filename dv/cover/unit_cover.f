@@ -4,3 +4,4 @@ dv/cover/nbk_router_cover.sv
 dv/cover/nbk_matcher_cover.sv
 dv/cover/nbk_timing_cover.sv
 dv/cover/nbk_fine_cover.sv
+dv/cover/nbk_builder_cover.sv
