@@ -102,22 +102,22 @@ fast / slow corner. The open items are in Known issues.
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels | reported | 423,451 (6.36 mm² with both SRAM macros); channel array 188,703, configuration 77,985 (register file 75,449, command pipeline 2,536), merge 55,087, matcher 34,464, router 21,668, link receivers 13,258 and transmitters 8,440 (four each), timing 10,143, packet builder 6,867, hit buffer 4,051, error collector 2,765, top-level glue 20 | `make synth` |
+| cells of the chip at 64 channels | reported | 425,493 (6.38 mm² with both SRAM macros); channel array 189,059, configuration 78,271 (register file 75,733, command pipeline 2,538), merge 55,124, matcher 34,694, router 21,627, link receivers 13,451 and transmitters 8,447 (four each), timing 10,090, packet builder 7,905, hit buffer 4,006, error collector 2,797, top-level glue 22 | `make synth` |
 | setup slack at 64 MHz before layout, slow / fast corner | not negative | +3.225 ns slow, +3.480 ns fast, on the phase-3 crossing into `clk` in every channel; the hit buffer's worst path +7.576 ns | `make synth` |
-| hold slack before layout, fast / slow corner | not negative | -0.235 ns fast, -0.574 ns slow before repair, only into the SRAM data inputs; +0.002 ns and +0.006 ns after the flow's hold repair (186 and 212 cells) | `make synth` |
-| gate-level netlist at 8 channels, from X | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q* | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, simulation 338 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
+| hold slack before layout, fast / slow corner | not negative | -0.250 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (185 and 207 cells) | `make synth` |
+| gate-level netlist at 8 channels, from X | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 270 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
 | layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), `rst` at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
 | layout of the link receiver (4,851 cells), `rst` at depth 1 | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
-| layout of the timing unit (13,816 cells), release 1.0 RTL | the same | passes: setup +0.733 / +1.862 ns, hold +0.024 / +0.372 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
+| layout of the timing unit (14,361 cells) | the same | passes: setup +0.405 / +1.724 ns, hold +0.163 / +0.538 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder (8,719 cells), release 1.0 RTL | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,061 cells placed), release 1.0 RTL | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (46,102 cells placed), release 1.0 RTL | the same | passes: setup +1.088 / +1.958 ns, hold +0.075 / +0.517 ns | `make pnr-unit PNR_UNIT=nbk_config` |
-| layout of the channel array at 8 channels with the phase clocks (35,414 cells) | the same | misses hold by 0.006 ns at the fast corner; every net routed, 0 DRC, setup +1.285 / +2.082 ns, hold +0.519 ns at the slow corner | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.0 ps slow (channel 0), 93.1 ps fast (channel 7), with buffer chains of 6 cells on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
+| layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 40 of 40 rows killed by their tests' own checks, none waived, six of them on fine-time lines | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,556 of 1,569), 98.8% of branches (804 of 814) | `make coverage` |
