@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/router/nbk_router_data_fifo.v
 rtl/router/nbk_router_port.v
 rtl/router/nbk_router_wrr.v
 rtl/router/nbk_router_command.v

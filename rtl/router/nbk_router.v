@@ -6,7 +6,7 @@
 // at a time. Packets stay in their inputs until a transmitter takes them, and a
 // transmitter takes a packet only as it starts it on the line, so a packet is
 // bound to a port only when it starts. Route selection, hold and failover live
-// in nbk_route_ctrl.
+// in nbk_route_ctrl. Loss markers are built in the ports.
 module nbk_router (
     input wire clk,
     input wire rst,
@@ -143,19 +143,25 @@ module nbk_router (
 
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      nbk_router_port u_port (
+      nbk_router_port #(
+          .PORT_INDEX(p)
+      ) u_port (
           .clk                (clk),
           .rst                (rst),
           .port_rst           (port_rst[p]),
           .is_upstream        (up_valid && (up_port == p)),
           .cmd_enable         (cmd_enable[p]),
           .hop_limit          (hop_limit),
+          .chip_id            (chip_id_reg),
+          .mode_delta         (mode_delta),
           .rx_sop_valid       (rx_sop_valid[p]),
           .rx_pkt_valid       (rx_pkt_valid[p]),
           .rx_pkt_data        (rx_pkt_data[p*NBK_PACKET_W+:NBK_PACKET_W]),
           .rx_pkt_kind        (rx_pkt_kind[p*NBK_KIND_W+:NBK_KIND_W]),
           .rx_pkt_crc_ok      (rx_pkt_crc_ok[p]),
           .rx_pkt_abort       (rx_pkt_abort[p]),
+          .rx_sop_lost        (rx_sop_lost[p]),
+          .rx_locked          (rx_locked[p]),
           .m_data_valid       (data_valid[p]),
           .m_data_ready       (data_ready[p]),
           .m_data_packet      (data_packet[p*NBK_PACKET_W+:NBK_PACKET_W]),
