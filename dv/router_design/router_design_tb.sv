@@ -1,5 +1,6 @@
 // Directed router test: bootstrap, routing, commands, flow control, WRR,
-// hold, failover, port reset and a packet waiting through a failover
+// hold, failover, port reset, a packet waiting through a failover, and the
+// loss markers of delta coding (+test=<name>)
 module nbk_router_design_tb;
 
   import nbk_tb_pkg::*;
@@ -38,6 +39,8 @@ module nbk_router_design_tb;
   logic [  3:0] rx_pkt_abort = '0;
   logic [  3:0] rx_locked = 4'hF;
   logic [  3:0] port_rst = '0;
+  logic [  3:0] rx_sop_lost = '0;
+  logic         mode_delta = 1'b0;
   logic [  3:0] m_tx_valid;
   logic [  3:0] m_tx_ready = 4'hF;
   logic [  3:0] m_tx_pending;
@@ -90,8 +93,8 @@ module nbk_router_design_tb;
       .rx_pkt_abort       (rx_pkt_abort),
       .rx_locked          (rx_locked),
       .port_rst           (port_rst),
-      .rx_sop_lost        (4'b0000),
-      .mode_delta         (1'b0),
+      .rx_sop_lost        (rx_sop_lost),
+      .mode_delta         (mode_delta),
       .m_tx_valid         (m_tx_valid),
       .m_tx_ready         (m_tx_ready),
       .m_tx_pending       (m_tx_pending),
@@ -732,11 +735,400 @@ module nbk_router_design_tb;
     expect_quiet("waiting packet");
   endtask
 
+
+  // Loss markers. Expected streams are written out from the marker rules:
+  // the class of the first loss, the count of every loss it stands for and
+  // its place between the packets before and after the losses.
+  function automatic logic [63:0] make_marker(input logic [3:0] class_value, input int port,
+                                              input int count);
+    return make_packet(NBK_KIND_CTRL, 5'd0, chip_id, {
+                       NBK_SUB_ERROR, class_value, 6'(port), 16'(count), 1'b1, 14'd0});
+  endfunction
+
+  function automatic logic [63:0] hit_of(input int port, input int index);
+    return make_hit(5'd0, 7'(40 + port), 16'(index));
+  endfunction
+
+  task automatic expect_hit(input int port, input int index, input string what);
+    expect_tx(0, with_hop(NBK_KIND_HIT, hit_of(port, index), 5'd1), NBK_KIND_HIT, what);
+  endtask
+
+  task automatic expect_marker(input logic [3:0] class_value, input int port, input int count,
+                               input string what);
+    expect_tx(0, make_marker(class_value, port, count), NBK_KIND_CTRL, what);
+  endtask
+
+  task automatic send_hit(input int port, input int index, input bit crc_ok = 1);
+    rx_packet(port, hit_of(port, index), NBK_KIND_HIT, crc_ok);
+  endtask
+
+  task automatic pulse_abort(input int port);
+    rx_pkt_abort[port] = 1'b1;
+    cycles(1);
+    rx_pkt_abort[port] = 1'b0;
+  endtask
+
+  task automatic pulse_sop_lost(input int port);
+    rx_sop_lost[port] = 1'b1;
+    cycles(1);
+    rx_sop_lost[port] = 1'b0;
+  endtask
+
+  task automatic release_upstream();
+    m_tx_ready[0] = 1'b1;
+    cycles(30);
+  endtask
+
+  // Chip 9 with port 0 upstream and delta coding on
+  task automatic marker_setup();
+    chip_id = 7'd9;
+    cycles(2);
+    write_route(4'b0001, 1'b0);
+    cycles(3);
+    `NBK_CHECK_EQ(upstream_port, 2'd0, "marker tests: upstream port");
+    mode_delta = 1'b1;
+    cycles(1);
+  endtask
+
+  task automatic test_marker_crc();
+    `NBK_CHECK_EQ(make_marker(NBK_ERR_PACKET_CRC, 2, 1), 64'h009A810000C00077,
+                  "the worked example of a loss marker");
+    send_hit(2, 0);
+    send_hit(2, 1, 0);
+    send_hit(2, 2);
+    expect_hit(2, 0, "packet before a bad CRC");
+    expect_tx(0, 64'h009A810000C00077, NBK_KIND_CTRL, "marker of a bad CRC");
+    expect_hit(2, 2, "packet after a bad CRC");
+    `NBK_CHECK_EQ(crc_errors[2], 1, "CRC_ERR counts the loss");
+
+    // Two losses before the marker is read
+    m_tx_ready[0] = 1'b0;
+    send_hit(2, 3, 0);
+    send_hit(2, 4, 0);
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd1, "one marker for two losses");
+    release_upstream();
+    expect_marker(NBK_ERR_PACKET_CRC, 2, 2, "marker of two bad CRCs");
+    `NBK_CHECK_EQ(crc_errors[2], 3, "CRC_ERR counts every loss");
+    expect_quiet("bad CRC");
+  endtask
+
+  task automatic test_marker_abort();
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 0);
+    rx_sop(1);
+    cycles(2);
+    pulse_abort(1);
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd2, "marker in the cut packet's slot");
+    send_hit(1, 1);
+
+    // Cut by the next start-of-packet, whose packet completes
+    rx_sop(1);
+    cycles(2);
+    rx_sop_valid[1] = 1'b1;
+    rx_pkt_abort[1] = 1'b1;
+    cycles(1);
+    rx_sop_valid[1] = 1'b0;
+    rx_pkt_abort[1] = 1'b0;
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd5, "marker and a new reservation");
+    rx_end(1, hit_of(1, 2), NBK_KIND_HIT, 1'b1);
+    cycles(1);
+    release_upstream();
+    expect_hit(1, 0, "packet before a cut");
+    expect_marker(NBK_ERR_PACKET_ABORT, 1, 1, "marker of a cut packet");
+    expect_hit(1, 1, "packet before a cut by a start-of-packet");
+    expect_marker(NBK_ERR_PACKET_ABORT, 1, 1, "marker of a packet cut by a start-of-packet");
+    expect_hit(1, 2, "packet that cut the one before");
+    expect_quiet("abort");
+  endtask
+
+  task automatic test_marker_hop_kill();
+    hop_limit = 5'd2;
+    send_hit(3, 0);
+    rx_packet(3, make_hit(5'd2, 7'd43, 16'd1), NBK_KIND_HIT);
+    send_hit(3, 2);
+    expect_hit(3, 0, "packet before a hop kill");
+    expect_marker(NBK_ERR_HOP_KILL, 3, 1, "marker of a hop kill");
+    expect_hit(3, 2, "packet after a hop kill");
+    `NBK_CHECK_EQ(hop_kills[3], 1, "HOP_KILL counted");
+    hop_limit = 5'd31;
+    expect_quiet("hop kill");
+  endtask
+
+  task automatic test_marker_coalesce();
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 0);
+    send_hit(1, 1, 0);
+    rx_sop(1);
+    cycles(2);
+    pulse_abort(1);
+    cycles(2);
+    pulse_sop_lost(1);
+    pulse_sop_lost(1);
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd2, "one packet and one marker");
+    send_hit(1, 2);
+    pulse_sop_lost(1);
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd4, "a new marker after a stored packet");
+    release_upstream();
+    expect_hit(1, 0, "packet before the losses");
+    expect_marker(NBK_ERR_PACKET_CRC, 1, 4, "losses in a row, class of the first");
+    expect_hit(1, 2, "packet between the markers");
+    expect_marker(NBK_ERR_CODE, 1, 1, "loss after a stored packet");
+
+    // A loss in the cycle that reads the marker starts a new one
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 3, 0);
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "marker alone in the FIFO");
+    m_tx_ready[0]   = 1'b1;
+    rx_sop_lost[1] = 1'b1;
+    cycles(1);
+    m_tx_ready[0]   = 1'b0;
+    rx_sop_lost[1] = 1'b0;
+    `NBK_CHECK_EQ(tx_seen[0].size(), 1, "marker read in the cycle of the loss");
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "new marker after the read");
+    release_upstream();
+    expect_marker(NBK_ERR_PACKET_CRC, 1, 1, "marker read in the cycle of a loss");
+    expect_marker(NBK_ERR_CODE, 1, 1, "loss in the cycle of the read");
+    expect_quiet("coalescing");
+  endtask
+
+  task automatic fill_fifo(input int port, input int first, input int count);
+    for (int index = 0; index < count; index++) send_hit(port, first + index);
+  endtask
+
+  task automatic test_marker_full();
+    m_tx_ready[0] = 1'b0;
+    fill_fifo(2, 0, 8);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "FIFO full");
+    send_hit(2, 100);
+    send_hit(2, 101);
+    pulse_sop_lost(2);
+    cycles(2);
+    `NBK_CHECK_EQ(overflows[2], 2, "FIFO_OVERFLOW counts both");
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "no slot for a pending loss");
+
+    // One packet leaves, and the pending loss takes its slot next cycle
+    m_tx_ready[0] = 1'b1;
+    cycles(1);
+    m_tx_ready[0] = 1'b0;
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd7, "one slot free");
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "pending marker written");
+    send_hit(2, 102);
+    `NBK_CHECK_EQ(overflows[2], 3, "full again behind the marker");
+    release_upstream();
+    for (int index = 0; index < 8; index++) expect_hit(2, index, "packet before the overflow");
+    expect_marker(NBK_ERR_FIFO_OVERFLOW, 2, 4, "pending marker, class of its first loss");
+    expect_quiet("full FIFO");
+
+    // A packet without reservation that ends as the pending loss is written
+    m_tx_ready[0] = 1'b0;
+    fill_fifo(2, 10, 8);
+    send_hit(2, 103);
+    rx_sop(2);
+    cycles(1);
+    m_tx_ready[0] = 1'b1;
+    cycles(1);
+    m_tx_ready[0] = 1'b0;
+    rx_end(2, hit_of(2, 104), NBK_KIND_HIT, 1'b1);
+    cycles(2);
+    `NBK_CHECK_EQ(overflows[2], 5, "packet at the marker's slot overflows");
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "marker took the free slot");
+    release_upstream();
+    for (int index = 10; index < 18; index++) expect_hit(2, index, "packet before the overflow");
+    expect_marker(NBK_ERR_FIFO_OVERFLOW, 2, 2, "marker with the packet that ended beside it");
+    expect_quiet("packet beside a pending marker");
+
+    // A loss with its own slot while a loss is pending
+    m_tx_ready[0] = 1'b0;
+    fill_fifo(2, 20, 7);
+    rx_sop(2);
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "last slot reserved");
+    pulse_sop_lost(2);
+    cycles(2);
+    rx_end(2, hit_of(2, 27), NBK_KIND_HIT, 1'b0);
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "marker in the reserved slot");
+    release_upstream();
+    for (int index = 20; index < 27; index++) expect_hit(2, index, "packet before the losses");
+    expect_marker(NBK_ERR_CODE, 2, 2, "own slot with the pending count and class");
+    expect_quiet("own slot while pending");
+  endtask
+
+  task automatic test_marker_sop_lost();
+    send_hit(3, 0);
+    pulse_sop_lost(3);
+    cycles(3);
+    send_hit(3, 1);
+    expect_hit(3, 0, "packet before a lost start-of-packet");
+    expect_marker(NBK_ERR_CODE, 3, 1, "marker of a lost start-of-packet");
+    expect_hit(3, 1, "packet after a lost start-of-packet");
+    expect_quiet("lost start-of-packet");
+  endtask
+
+  task automatic test_marker_lock();
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 0);
+    rx_sop(1);
+    cycles(2);
+    rx_locked[1] = 1'b0;
+    cycles(1);
+    pulse_abort(1);
+    cycles(5);
+    rx_locked[1] = 1'b1;
+    cycles(5);
+    send_hit(1, 1);
+    rx_locked[1] = 1'b0;
+    cycles(5);
+    rx_locked[1] = 1'b1;
+    cycles(5);
+    send_hit(1, 2);
+    release_upstream();
+    expect_hit(1, 0, "packet before the loss of lock");
+    expect_marker(NBK_ERR_LOCK_LOST, 1, 2, "loss of lock with a packet open");
+    expect_hit(1, 1, "packet after the relock");
+    expect_marker(NBK_ERR_LOCK_LOST, 1, 1, "loss of lock outside a packet");
+    expect_hit(1, 2, "packet after the second relock");
+    expect_quiet("loss of lock");
+  endtask
+
+  task automatic soft_reset(input int port, input int length);
+    port_rst[port] = 1'b1;
+    cycles(length);
+    `NBK_CHECK_EQ(fifo_level[port*4+:4], 4'd0, "FIFO empty in the reset");
+    port_rst[port] = 1'b0;
+    `NBK_CHECK_EQ(fifo_level[port*4+:4], 4'd0, "nothing written in the reset");
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[port*4+:4], 4'd1, "marker in the first cycle after the reset");
+  endtask
+
+  task automatic test_marker_reset();
+    m_tx_ready[0] = 1'b0;
+    fill_fifo(2, 0, 3);
+    soft_reset(2, 3);
+    release_upstream();
+    expect_marker(NBK_ERR_LOCK_LOST, 2, 3, "reset with three stored packets");
+    expect_quiet("reset with packets");
+
+    soft_reset(2, 1);
+    release_upstream();
+    expect_marker(NBK_ERR_LOCK_LOST, 2, 0, "reset of an empty FIFO");
+    expect_quiet("reset of an empty FIFO");
+
+    // Markers and a pending loss are discarded, a reservation counts, and
+    // losses during the reset are not counted
+    m_tx_ready[0] = 1'b0;
+    send_hit(2, 10, 0);
+    fill_fifo(2, 11, 6);
+    rx_sop(2);
+    cycles(1);
+    pulse_sop_lost(2);
+    cycles(1);
+    `NBK_CHECK_EQ(fifo_level[8+:4], 4'd8, "full with a marker, a reservation and a pending loss");
+    port_rst[2] = 1'b1;
+    cycles(1);
+    rx_sop_lost[2] = 1'b1;
+    rx_locked[2]   = 1'b0;
+    cycles(1);
+    rx_sop_lost[2] = 1'b0;
+    cycles(1);
+    port_rst[2] = 1'b0;
+    cycles(3);
+    rx_locked[2] = 1'b1;
+    release_upstream();
+    expect_marker(NBK_ERR_LOCK_LOST, 2, 8, "reset counts the level before it");
+    expect_quiet("reset with markers");
+  endtask
+
+  task automatic test_marker_off();
+    mode_delta = 1'b0;
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 0, 0);
+    rx_sop(1);
+    cycles(2);
+    pulse_abort(1);
+    pulse_sop_lost(1);
+    hop_limit = 5'd0;
+    send_hit(1, 1);
+    hop_limit = 5'd31;
+    rx_locked[1] = 1'b0;
+    cycles(3);
+    rx_locked[1] = 1'b1;
+    cycles(3);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd0, "no marker with delta coding off");
+    `NBK_CHECK_EQ(crc_errors[1], 1, "CRC_ERR with delta coding off");
+    `NBK_CHECK_EQ(hop_kills[1], 1, "HOP_KILL with delta coding off");
+    fill_fifo(1, 2, 8);
+    send_hit(1, 10);
+    `NBK_CHECK_EQ(overflows[1], 1, "FIFO_OVERFLOW with delta coding off");
+    port_rst[1] = 1'b1;
+    cycles(2);
+    port_rst[1] = 1'b0;
+    cycles(3);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd0, "no marker after a reset with delta coding off");
+
+    // A pending loss is discarded when delta coding is turned off
+    mode_delta = 1'b1;
+    fill_fifo(1, 20, 8);
+    send_hit(1, 28);
+    mode_delta = 1'b0;
+    cycles(2);
+    release_upstream();
+    for (int index = 20; index < 28; index++) expect_hit(1, index, "packets before the overflow");
+    expect_quiet("pending discarded");
+
+    // A marker already stored still leaves
+    mode_delta = 1'b1;
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 30, 0);
+    mode_delta = 1'b0;
+    send_hit(1, 31, 0);
+    release_upstream();
+    expect_marker(NBK_ERR_PACKET_CRC, 1, 1, "stored marker after delta coding is off");
+    expect_quiet("stored marker");
+
+    // The upstream port records nothing
+    mode_delta = 1'b1;
+    send_hit(0, 0, 0);
+    pulse_sop_lost(0);
+    cycles(3);
+    `NBK_CHECK_EQ(fifo_level[0+:4], 4'd0, "no marker on the upstream port");
+    expect_quiet("upstream port");
+  endtask
+
+  task automatic run_marker_test(input string name);
+    marker_setup();
+    case (name)
+      "marker_crc": test_marker_crc();
+      "marker_abort": test_marker_abort();
+      "marker_hop_kill": test_marker_hop_kill();
+      "marker_coalesce": test_marker_coalesce();
+      "marker_full": test_marker_full();
+      "marker_sop_lost": test_marker_sop_lost();
+      "marker_lock": test_marker_lock();
+      "marker_reset": test_marker_reset();
+      "marker_off": test_marker_off();
+      default: `NBK_ERROR($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
   initial begin
+    string name;
     check_reference_crc();
     cycles(5);
     rst = 1'b0;
     cycles(5);
+    if ($value$plusargs("test=%s", name)) begin
+      run_marker_test(name);
+      `NBK_FINISH;
+    end
     phase_bootstrap();
     phase_forwarding();
     phase_commands();
