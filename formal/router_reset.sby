@@ -22,7 +22,7 @@ faults: smtbmc yices
 proof: read_slang --std 1800-2017 --top router_reset_formal \
 faults: read_slang --std 1800-2017 --top router_reset_formal \
 cover: read_slang --std 1800-2017 -D COVER --top router_reset_formal \
-  nbk_fifo.v nbk_crc8.v nbk_router_port.v nbk_router_wrr.v nbk_router_command.v \
+  nbk_fifo.v nbk_crc8.v nbk_router_data_fifo.v nbk_router_port.v nbk_router_wrr.v nbk_router_command.v \
   nbk_route_ctrl.v nbk_router.v router_reset_formal.sv
 prep -top router_reset_formal
 cover: memory_map
@@ -31,6 +31,7 @@ cover: memory_map
 nbk_defs.vh build/formal/include/nbk_defs_router.vh
 rtl/common/nbk_fifo.v
 rtl/common/nbk_crc8.v
+rtl/router/nbk_router_data_fifo.v
 rtl/router/nbk_router_port.v
 rtl/router/nbk_router_wrr.v
 rtl/router/nbk_router_command.v
