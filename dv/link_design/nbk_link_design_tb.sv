@@ -1,4 +1,5 @@
-// Link designer tests: transmitter, a line with a set delay, receiver
+// Link designer tests: transmitter, a line with a set delay, receiver, and
+// start-of-packet codes rewritten on the line
 module nbk_link_design_tb;
 
   `include "nbk_tb.svh"
@@ -106,7 +107,9 @@ module nbk_link_design_tb;
   wire       loop_link_tx;
   wire       loop_valid;
   wire [8:0] loop_char;
-  wire       link_rx = through_loop ? loop_link_tx : line_out;
+  bit        sop_test = 1'b0;
+  logic      rewrite_out = 1'b0;
+  wire       link_rx = sop_test ? rewrite_out : (through_loop ? loop_link_tx : line_out);
 
   nbk_link_rx u_loop_rx (
       .clk              (clk),
@@ -192,6 +195,7 @@ module nbk_link_design_tb;
   wire [ 1:0] m_pkt_kind;
   wire        m_pkt_crc_ok;
   wire        m_pkt_abort;
+  wire        m_sop_lost;
   wire        m_kg_valid;
   wire [ 2:0] m_kg_type;
   wire [15:0] m_kg_value;
@@ -267,7 +271,7 @@ module nbk_link_design_tb;
       .m_pkt_kind       (m_pkt_kind),
       .m_pkt_crc_ok     (m_pkt_crc_ok),
       .m_pkt_abort      (m_pkt_abort),
-      .m_sop_lost       (),
+      .m_sop_lost       (m_sop_lost),
       .m_kg_valid       (m_kg_valid),
       .m_kg_type        (m_kg_type),
       .m_kg_value       (m_kg_value),
@@ -375,6 +379,143 @@ module nbk_link_design_tb;
     far_xoff_history[res_time[9:0]] = far_xoff;
   end
 
+  // Line rewriting for the lost start-of-packet test. The receiver sees
+  // link_tx REWRITE_DELAY cycles late, so a character found by the line
+  // monitor can still be replaced before it arrives. A bit of link_tx holds
+  // for the four monitor samples from the one that took it.
+  localparam int REWRITE_DELAY = 480;
+  localparam int CYCLES_PER_BIT = NBK_CLOCKS_PER_CHAR / NBK_BITS_PER_CHAR;
+  localparam int REWRITE_BACK_CYCLES = (NBK_BITS_PER_CHAR - 1) * CYCLES_PER_BIT;
+  localparam int REWRITE_NONE = 0;
+  localparam int REWRITE_DATA = 1;
+  localparam int REWRITE_CODE_ERROR = 2;
+  localparam int REWRITE_K = 3;
+  localparam int REWRITE_CUT = 4;
+  localparam int CUT_CHAR = 4;
+  localparam logic [9:0] CODE_D21_5 = 10'b101010_1010;
+  // Valid 6b group with the 4b group 1111, which no character uses and no
+  // comma can be found across
+  localparam logic [9:0] CODE_INVALID = 10'b101010_1111;
+
+  typedef struct {
+    longint     at;
+    logic       value;
+  } line_bit_t;
+
+  line_bit_t  rewrite_line   [$];
+  int         rewrite_request = REWRITE_NONE;
+  longint     rewrite_start = -1;
+  logic [9:0] rewrite_code = '0;
+
+  task automatic arm_rewrite(logic [9:0] code);
+    int disparity = (code == CODE_SOP_CTRL[1] || code == CODE_SOP_HIT[1] ||
+                     code == CODE_SOP_TAG[1]) ? 1 : 0;
+    rewrite_start = cycle - longint'(REWRITE_BACK_CYCLES);
+    case (rewrite_request)
+      REWRITE_DATA: rewrite_code = CODE_D21_5;
+      REWRITE_CODE_ERROR: rewrite_code = CODE_INVALID;
+      REWRITE_K: rewrite_code = CODE_IDLE[disparity];
+      default: begin
+        rewrite_code  = CODE_INVALID;
+        rewrite_start = rewrite_start + longint'(CUT_CHAR * NBK_CLOCKS_PER_CHAR);
+      end
+    endcase
+    if ($test$plusargs("debug"))
+      $display("%0d rewrite %0d from cycle %0d with %b", cycle, rewrite_request, rewrite_start,
+               rewrite_code);
+    rewrite_request = REWRITE_NONE;
+  endtask
+
+  always @(negedge clk) begin
+    if (sop_test) begin
+      rewrite_line.push_back('{cycle, link_tx});
+      if (rewrite_start >= 0) begin
+        foreach (rewrite_line[i]) begin
+          automatic longint offset = rewrite_line[i].at - rewrite_start;
+          if (offset >= 0 && offset < longint'(NBK_CLOCKS_PER_CHAR)) begin
+            rewrite_line[i].value =
+                rewrite_code[NBK_BITS_PER_CHAR-1-int'(offset/longint'(CYCLES_PER_BIT))];
+          end
+        end
+      end
+      if (rewrite_line.size() > REWRITE_DELAY) rewrite_out = rewrite_line.pop_front().value;
+    end
+  end
+
+  int sop_lost_seen = 0;
+  int aborts_seen = 0;
+  int packets_seen = 0;
+  always @(posedge clk) begin
+    if (sop_test && !rst) begin
+      sop_lost_seen += int'(m_sop_lost);
+      aborts_seen += int'(m_pkt_abort);
+      packets_seen += int'(m_pkt_valid);
+      if (m_pkt_valid) `NBK_CHECK_EQ(m_pkt_crc_ok, 1'b1, "CRC of a packet around a rewrite");
+      `NBK_CHECK(!lock_lost_event, "lock lost in the rewrite test");
+    end
+  end
+
+  // Every start-of-packet rewritten into a data character, a code error or
+  // IDLE costs its packet and gives exactly one lost start-of-packet. A
+  // packet cut by a code error gives an abort and no lost start-of-packet.
+  task automatic run_sop_lost_test();
+    int kinds[8] = '{REWRITE_DATA, REWRITE_CODE_ERROR, REWRITE_K, REWRITE_CUT, REWRITE_K,
+                     REWRITE_CODE_ERROR, REWRITE_DATA, REWRITE_CUT};
+    int lost_before;
+    int aborts_before;
+    int packets_lost = 0;
+    int waited;
+    sop_test       = 1'b1;
+    rst            = 1'b1;
+    delay_cycles   = 0;
+    delay_fraction = 0;
+    initial_delay  = 0;
+    wait_cycles(10);
+    rst    = 1'b0;
+    waited = 0;
+    while (!locked && waited < LOCK_WAIT_CYCLES + REWRITE_DELAY) begin
+      wait_cycles(1);
+      waited++;
+    end
+    `NBK_CHECK(locked, "no lock before the rewrite test");
+    traffic_on = 1'b1;
+    wait_cycles(2000);
+    `NBK_CHECK_EQ(sop_lost_seen, 0, "no lost start-of-packet on a clean line");
+    `NBK_CHECK_EQ(aborts_seen, 0, "no abort on a clean line");
+
+    foreach (kinds[index]) begin
+      lost_before     = sop_lost_seen;
+      aborts_before   = aborts_seen;
+      rewrite_request = kinds[index];
+      waited          = 0;
+      while (rewrite_request != REWRITE_NONE && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      `NBK_CHECK_EQ(rewrite_request, REWRITE_NONE, "no start-of-packet found to rewrite");
+      wait_cycles(REWRITE_DELAY + 4 * NBK_CHARS_PER_PACKET * NBK_CLOCKS_PER_CHAR);
+      packets_lost++;
+      if (kinds[index] == REWRITE_CUT) begin
+        `NBK_CHECK_EQ(sop_lost_seen - lost_before, 0, "lost start-of-packet after a cut");
+        `NBK_CHECK_EQ(aborts_seen - aborts_before, 1, "abort of a cut packet");
+      end else begin
+        `NBK_CHECK_EQ(sop_lost_seen - lost_before, 1, $sformatf(
+                      "lost start-of-packet count for rewrite %0d", kinds[index]));
+        `NBK_CHECK_EQ(aborts_seen - aborts_before, 0, $sformatf(
+                      "abort for rewrite %0d", kinds[index]));
+      end
+    end
+
+    traffic_on = 1'b0;
+    wait_cycles(REWRITE_DELAY + DRAIN_CYCLES);
+    `NBK_CHECK_EQ(packets_seen + packets_lost, sent_packets.size(),
+                  "packets received and lost against packets sent");
+    `NBK_CHECK(packets_seen > 40, "too few packets in the rewrite test");
+    `NBK_CHECK(locked, "lock kept through the rewrites");
+    $display("rewrite test: %0d packets sent, %0d received, %0d lost start-of-packet pulses",
+             sent_packets.size(), packets_seen, sop_lost_seen);
+  endtask
+
   // Line monitor: decodes the grid and the K-characters of link_tx on its own
   int          monitor_phase = -1;
   logic        monitor_previous = 1'b0;
@@ -430,6 +571,7 @@ module nbk_link_design_tb;
             code, CODE_SOP_TAG
         )) begin
       `NBK_CHECK(!far_xoff_history[10'(commit-16'd1)], "packet started while the far end was XOFF");
+      if (sop_test && rewrite_request != REWRITE_NONE) arm_rewrite(code);
     end
   endtask
 
@@ -470,7 +612,7 @@ module nbk_link_design_tb;
   // Receiver checks
   logic [7:0] drift_seen = '0;
   always @(posedge clk) begin
-    if (!rst && !reset_test) begin
+    if (!rst && !reset_test && !sop_test) begin
       if (probe_commit_valid) begin
         if ($test$plusargs("debug")) $display("%0d probe commit %h", cycle, probe_commit_time);
         probe_commits.push_back(probe_commit_time);
@@ -886,6 +1028,7 @@ module nbk_link_design_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (test_name == "reset_grid") run_reset_test();
     else if (test_name == "smoke") run_smoke();
+    else if (test_name == "sop_lost") run_sop_lost_test();
     else `NBK_ERROR($sformatf("unknown test %s", test_name));
     `NBK_FINISH;
   end

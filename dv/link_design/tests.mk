@@ -12,3 +12,7 @@ TEST_link_design_smoke_ARGS := +seed=1 +timeout=1500000
 TESTS += link_design_reset_grid
 TEST_link_design_reset_grid_BENCH := link_design
 TEST_link_design_reset_grid_ARGS := +seed=2 +test=reset_grid +timeout=1000000
+
+TESTS += link_design_sop_lost
+TEST_link_design_sop_lost_BENCH := link_design
+TEST_link_design_sop_lost_ARGS := +seed=3 +test=sop_lost +timeout=400000
