@@ -895,6 +895,17 @@ module nbk_router_design_tb;
     release_upstream();
     expect_marker(NBK_ERR_PACKET_CRC, 1, 1, "marker read in the cycle of a loss");
     expect_marker(NBK_ERR_CODE, 1, 1, "loss in the cycle of the read");
+
+    // The count saturates
+    m_tx_ready[0] = 1'b0;
+    send_hit(1, 4, 0);
+    rx_sop_lost[1] = 1'b1;
+    cycles(70000);
+    rx_sop_lost[1] = 1'b0;
+    cycles(2);
+    `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "one marker for 70001 losses");
+    release_upstream();
+    expect_marker(NBK_ERR_PACKET_CRC, 1, 65535, "saturated count");
     expect_quiet("coalescing");
   endtask
 

@@ -49,7 +49,7 @@ TEST_router_design_marker_hop_kill_ARGS := +seed=13 +test=marker_hop_kill +timeo
 
 TESTS += router_design_marker_coalesce
 TEST_router_design_marker_coalesce_BENCH := router_design
-TEST_router_design_marker_coalesce_ARGS := +seed=14 +test=marker_coalesce +timeout=100000
+TEST_router_design_marker_coalesce_ARGS := +seed=14 +test=marker_coalesce +timeout=200000
 
 TESTS += router_design_marker_full
 TEST_router_design_marker_full_BENCH := router_design
