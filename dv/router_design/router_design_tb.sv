@@ -1114,6 +1114,147 @@ module nbk_router_design_tb;
     expect_quiet("upstream port");
   endtask
 
+  // Random losses on three ports with MODE.delta on. Every loss the bench
+  // drives, and every packet dropped at a full FIFO, must reach the upstream
+  // port inside exactly one marker of its port, and the good packets must
+  // leave in order.
+  int losses_driven[4];
+  int good_driven  [4];
+  int bad_driven   [4];
+
+  task automatic random_port(input int port, input int steps);
+    int sequence_number = 0;
+    bit cut_next = 0;
+    for (int step = 0; step < steps; step++) begin
+      int choice = $urandom_range(99);
+      if (choice < 60) begin
+        // Mostly respect XOFF, so that overflows stay occasional
+        while (fc_xoff[port] && $urandom_range(9) != 0) cycles(1);
+        if (cut_next) begin
+          rx_sop_valid[port] = 1'b1;
+          rx_pkt_abort[port] = 1'b1;
+          cycles(1);
+          rx_sop_valid[port] = 1'b0;
+          rx_pkt_abort[port] = 1'b0;
+          losses_driven[port]++;
+          cut_next = 0;
+        end else begin
+          rx_sop(port);
+        end
+        cycles($urandom_range(4, 1));
+        choice = $urandom_range(99);
+        if (choice < 70) begin
+          rx_end(port, hit_of(port, sequence_number), NBK_KIND_HIT, 1'b1);
+          good_driven[port]++;
+          sequence_number++;
+        end else if (choice < 80) begin
+          rx_end(port, hit_of(port, 65535), NBK_KIND_HIT, 1'b0);
+          bad_driven[port]++;
+          losses_driven[port]++;
+        end else if (choice < 88) begin
+          rx_end(port, make_hit(5'd31, 7'(40 + port), 16'hFFFE), NBK_KIND_HIT, 1'b1);
+          losses_driven[port]++;
+        end else if (choice < 94) begin
+          pulse_abort(port);
+          losses_driven[port]++;
+        end else if (choice < 97) begin
+          // Lock lost inside a packet, then the cut
+          rx_locked[port] = 1'b0;
+          cycles(1);
+          pulse_abort(port);
+          cycles($urandom_range(6, 1));
+          rx_locked[port] = 1'b1;
+          cycles(1);
+          losses_driven[port] += 2;
+        end else begin
+          cut_next = 1;
+          continue;
+        end
+        cycles($urandom_range(3));
+      end else if (choice < 75) begin
+        pulse_sop_lost(port);
+        losses_driven[port]++;
+        cycles($urandom_range(3));
+      end else if (choice < 78) begin
+        rx_locked[port] = 1'b0;
+        cycles($urandom_range(6, 1));
+        rx_locked[port] = 1'b1;
+        cycles(1);
+        losses_driven[port]++;
+      end else begin
+        cycles($urandom_range(8));
+      end
+    end
+    if (cut_next) begin
+      rx_sop(port);
+      cycles(2);
+      pulse_abort(port);
+      losses_driven[port]++;
+    end
+  endtask
+
+  task automatic test_marker_random();
+    int marker_sum[4];
+    int hits_out  [4];
+    int next_hit  [4];
+    bit running = 1;
+    fork
+      while (running) begin
+        m_tx_ready[0] = ($urandom_range(3) == 0);
+        cycles($urandom_range(20, 1));
+      end
+      begin
+        fork
+          random_port(1, 3000);
+          random_port(2, 3000);
+          random_port(3, 3000);
+        join
+        running = 0;
+      end
+    join
+    m_tx_ready[0] = 1'b1;
+    cycles(200);
+    `NBK_CHECK_EQ(fifo_level[15:4], 12'd0, "FIFOs drained");
+
+    while (tx_seen[0].size() != 0) begin
+      packet_t seen = tx_seen[0].pop_front();
+      int port = int'(seen.data[44:39]);
+      if (seen.kind == NBK_KIND_CTRL && seen.data[51:49] == NBK_SUB_ERROR && seen.data[22]) begin
+        `NBK_CHECK(port >= 1 && port <= 3, $sformatf("marker source %0d", port));
+        `NBK_CHECK_EQ(seen.data, make_marker(seen.data[48:45], port, int'(seen.data[38:23])),
+                      "marker layout and CRC");
+        `NBK_CHECK(seen.data[48:45] inside {NBK_ERR_PACKET_CRC, NBK_ERR_PACKET_ABORT,
+                   NBK_ERR_HOP_KILL, NBK_ERR_FIFO_OVERFLOW, NBK_ERR_CODE, NBK_ERR_LOCK_LOST},
+                   "marker class");
+        if (port >= 1 && port <= 3) marker_sum[port] += int'(seen.data[38:23]);
+      end else begin
+        int index;
+        port  = int'(seen.data[58:52]) - 40;
+        index = int'(seen.data[37:22]);
+        `NBK_CHECK(port >= 1 && port <= 3, "hit from an unknown port");
+        if (port >= 1 && port <= 3) begin
+          `NBK_CHECK_EQ(seen.data, with_hop(NBK_KIND_HIT, hit_of(port, index), 5'd1),
+                        "forwarded hit");
+          `NBK_CHECK(index >= next_hit[port], $sformatf("hit %0d of port %0d out of order",
+                                                         index, port));
+          next_hit[port] = index + 1;
+          hits_out[port]++;
+        end
+      end
+    end
+
+    for (int port = 1; port < 4; port++) begin
+      $display("port %0d: %0d good, %0d out, %0d overflows, %0d losses, %0d in markers", port,
+               good_driven[port], hits_out[port], overflows[port], losses_driven[port],
+               marker_sum[port]);
+      `NBK_CHECK_EQ(hits_out[port], good_driven[port] - overflows[port], "hits out");
+      `NBK_CHECK_EQ(marker_sum[port], losses_driven[port] + overflows[port], "losses in markers");
+      `NBK_CHECK_EQ(crc_errors[port], bad_driven[port], "CRC_ERR");
+      `NBK_CHECK(losses_driven[port] > 100, "too few losses");
+    end
+    expect_quiet("random losses");
+  endtask
+
   task automatic run_marker_test(input string name);
     marker_setup();
     case (name)
@@ -1126,6 +1267,7 @@ module nbk_router_design_tb;
       "marker_lock": test_marker_lock();
       "marker_reset": test_marker_reset();
       "marker_off": test_marker_off();
+      "marker_random": test_marker_random();
       default: `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
   endtask

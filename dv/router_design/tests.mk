@@ -70,3 +70,7 @@ TEST_router_design_marker_reset_ARGS := +seed=18 +test=marker_reset +timeout=100
 TESTS += router_design_marker_off
 TEST_router_design_marker_off_BENCH := router_design
 TEST_router_design_marker_off_ARGS := +seed=19 +test=marker_off +timeout=100000
+
+TESTS += router_design_marker_random
+TEST_router_design_marker_random_BENCH := router_design
+TEST_router_design_marker_random_ARGS := +seed=20 +test=marker_random +timeout=300000
