@@ -12,10 +12,8 @@ points, branches from the if/else and case arms. A source under the folder that 
 Cover points are named by their label (cover property) or by covergroup,
 coverpoint and bin (covergroup bins), and summed over every instance and
 bench. Every point of the plan must be in the data, and reached unless the
-plan excludes it with a reason. An excluded point may be missing from the
-data when the design has nothing to bind it to yet, and it is listed apart.
-The per-test files in --tests, by default the folder test/ beside DAT, name
-the tests that reached each point.
+plan excludes it with a reason. The per-test files in --tests, by default the
+folder test/ beside DAT, name the tests that reached each point.
 """
 
 import argparse
@@ -97,14 +95,10 @@ def check_plan(args, merged):
                 reached_by[name].append(test)
 
     status = 0
-    reached = excluded = absent = 0
+    reached = excluded = 0
     print()
     print(f"{'cover point':64s} {'count':>10s}  tests")
     for name, reason in plan.items():
-        if name not in merged and reason:
-            absent += 1
-            print(f"{name:64s} {'-':>10s}  not in the data, excluded: {reason}")
-            continue
         if name not in merged:
             print(f"{name:64s} {'-':>10s}  MISSING FROM DATA")
             status = 1
@@ -128,12 +122,11 @@ def check_plan(args, merged):
         print(f"coverage: {len(unplanned)} cover points in the data are not in the plan "
               f"(coverpoints of crosses and the like): {', '.join(unplanned[:6])}"
               + (" ..." if len(unplanned) > 6 else ""))
-    missing = sum(1 for name in plan if name not in merged) - absent
+    missing = sum(1 for name in plan if name not in merged)
     verdict = "met" if status == 0 else "NOT MET"
     print(f"coverage: test plan {reached} of {len(plan)} cover points reached, "
-          f"{excluded} not reached and excluded with a reason, "
-          f"{absent} not in the data and excluded with a reason, "
-          f"{missing} missing from the data, {verdict}")
+          f"{excluded} not reached and excluded with a reason, {missing} missing from the data, "
+          f"{verdict}")
     return status
 
 
