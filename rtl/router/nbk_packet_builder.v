@@ -200,7 +200,6 @@ module nbk_packet_builder (
   // The borrow bit keeps a time below the reference's, such as one that
   // wrapped past 26 bits, from reading as a small delta
   wire [NBK_PAIR_TIME_W:0] evt_difference = {1'b0, evt_time} - {1'b0, reference_time_reg};
-  wire [NBK_PAIR_TIME_W-1:0] evt_delta = evt_difference[NBK_PAIR_TIME_W-1:0];
   wire evt_delta_fits = (evt_difference[NBK_PAIR_TIME_W:NBK_DELTA_W] == {(TIME_HIGH_W + 1) {1'b0}}) &&
       (s_evt_fine == reference_fine_reg);
   wire evt_next_sample = (evt_channel == reference_channel_reg) && (evt_time == reference_time_reg);
@@ -311,7 +310,7 @@ module nbk_packet_builder (
     if (stage_load) begin
       stage_data_reg  <= event_packet;
       stage_kind_reg  <= s_evt_kind;
-      stage_delta_reg <= evt_delta[NBK_DELTA_W-1:0];
+      stage_delta_reg <= evt_difference[NBK_DELTA_W-1:0];
       stage_fine_reg  <= s_evt_fine;
     end
   end
