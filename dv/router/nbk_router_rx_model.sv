@@ -4,6 +4,7 @@ module nbk_router_rx_model #(
 ) (
     input  logic        clk,
     input  logic        port_rst,
+    input  logic        locked,
     input  logic        fc_xoff,
     output logic        sop_valid,
     output logic [ 1:0] sop_kind,
@@ -11,7 +12,8 @@ module nbk_router_rx_model #(
     output logic [63:0] pkt_data,
     output logic [ 1:0] pkt_kind,
     output logic        pkt_crc_ok,
-    output logic        pkt_abort
+    output logic        pkt_abort,
+    output logic        sop_lost
 );
 
   import nbk_router_tb_pkg::*;
@@ -21,6 +23,7 @@ module nbk_router_rx_model #(
     packet_t packet;
     bit bad_crc;
     bit abort;
+    bit lost_sop;  // the start-of-packet arrives as a data character
   } item_t;
 
   item_t queue[$];
@@ -35,6 +38,8 @@ module nbk_router_rx_model #(
   int abort_percent = 0;
   int command_percent = 0;  // commands for other chips among the generated packets
   int high_hop_percent = 0;  // hop counts drawn from 20 to 31
+  int sop_lost_percent = 0;
+  bit follow_lock = 0;  // send nothing while unlocked and cut the open packet at a loss of lock
   logic [6:0] command_chip = 7'd1;
   int seq = 0;
 
@@ -51,11 +56,12 @@ module nbk_router_rx_model #(
     return fc_history[(cycle-xoff_delay)%1024];
   endfunction
 
-  function automatic void push(packet_t packet, bit bad_crc = 0, bit abort = 0);
+  function automatic void push(packet_t packet, bit bad_crc = 0, bit abort = 0, bit lost_sop = 0);
     item_t item;
-    item.packet  = packet;
-    item.bad_crc = bad_crc;
-    item.abort   = abort;
+    item.packet   = packet;
+    item.bad_crc  = bad_crc;
+    item.abort    = abort;
+    item.lost_sop = lost_sop;
     queue.push_back(item);
   endfunction
 
@@ -73,7 +79,8 @@ module nbk_router_rx_model #(
       end
       seq++;
       item.bad_crc = $urandom_range(99, 0) < bad_crc_percent;
-      item.abort   = !item.bad_crc && $urandom_range(99, 0) < abort_percent;
+      item.abort    = !item.bad_crc && $urandom_range(99, 0) < abort_percent;
+      item.lost_sop = !item.bad_crc && !item.abort && $urandom_range(99, 0) < sop_lost_percent;
       queue.push_back(item);
     end
   end
@@ -86,9 +93,12 @@ module nbk_router_rx_model #(
     pkt_kind   = 0;
     pkt_crc_ok = 0;
     pkt_abort  = 0;
+    sop_lost   = 0;
     forever begin
       @(posedge clk);
-      if (queue.size() != 0 && !port_rst && !(honour_xoff && far_xoff())) send(queue.pop_front());
+      if (queue.size() != 0 && !port_rst && !(follow_lock && !locked) &&
+          !(honour_xoff && far_xoff()))
+        send(queue.pop_front());
     end
   end
 
@@ -99,6 +109,10 @@ module nbk_router_rx_model #(
     int cut;
     length = 8 * NBK_CLOCKS_PER_CHAR + 5 * NBK_CLOCKS_PER_CHAR * $urandom_range(kchar_max, 0);
     cut    = item.abort ? $urandom_range(length - 1, 1) : length;
+    if (item.lost_sop) begin
+      send_lost(length);
+      return;
+    end
     sop_valid <= 1;
     sop_kind  <= item.packet.kind;
     @(posedge clk);
@@ -106,6 +120,10 @@ module nbk_router_rx_model #(
     for (int i = 1; i < cut; i++) begin
       @(posedge clk);
       if (port_rst) return;
+      if (follow_lock && !locked) begin
+        abort_now();
+        return;
+      end
     end
     if (item.abort) begin
       pkt_abort <= 1;
@@ -130,6 +148,40 @@ module nbk_router_rx_model #(
     end
   endtask
 
+  // The receiver reports the first data character of a packet whose
+  // start-of-packet was lost, then the rest of it goes by unseen
+  task automatic send_lost(int length);
+    repeat (NBK_CLOCKS_PER_CHAR) begin
+      @(posedge clk);
+      if (port_rst) return;
+    end
+    sop_lost <= 1;
+    @(posedge clk);
+    sop_lost <= 0;
+    sent++;
+    repeat (length + NBK_CLOCKS_PER_CHAR * (1 + $urandom_range(gap_max, 0))) begin
+      @(posedge clk);
+      if (port_rst) return;
+    end
+  endtask
+
+  task automatic abort_now(bit with_sop = 0, logic [1:0] kind = 0);
+    pkt_abort <= 1;
+    if (with_sop) begin
+      sop_valid <= 1;
+      sop_kind  <= kind;
+    end
+    @(posedge clk);
+    pkt_abort <= 0;
+    sop_valid <= 0;
+  endtask
+
+  task automatic sop_lost_now();
+    sop_lost <= 1;
+    @(posedge clk);
+    sop_lost <= 0;
+  endtask
+
   // Direct pulses for tests that place a start-of-packet on an exact cycle
   task automatic sop_now(logic [1:0] kind);
     sop_valid <= 1;
@@ -138,11 +190,11 @@ module nbk_router_rx_model #(
     sop_valid <= 0;
   endtask
 
-  task automatic end_now(packet_t packet);
+  task automatic end_now(packet_t packet, bit bad_crc = 0);
     pkt_valid  <= 1;
     pkt_kind   <= packet.kind;
-    pkt_data   <= packet.data;
-    pkt_crc_ok <= 1;
+    pkt_data   <= bad_crc ? packet.data ^ 64'h100 : packet.data;
+    pkt_crc_ok <= !bad_crc;
     @(posedge clk);
     pkt_valid <= 0;
   endtask

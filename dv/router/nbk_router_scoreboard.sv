@@ -11,6 +11,8 @@ module nbk_router_scoreboard (
     input logic [  3:0] rx_pkt_abort,
     input logic [  3:0] rx_locked,
     input logic [  3:0] port_rst,
+    input logic [  3:0] rx_sop_lost,
+    input logic         mode_delta,
 
     input logic [  3:0] m_tx_valid,
     input logic [  3:0] m_tx_ready,
@@ -64,6 +66,10 @@ module nbk_router_scoreboard (
     int command;  // command-queue entry it belongs to, -1 for none
     bit hold_marker;
     bit reply;
+    bit marker;  // loss marker written by the model
+    bit class_free;  // losses of one cycle, so the first of them is not fixed
+    int count_alt;  // a second count the marker may carry, -1 for none
+    int unsigned written;  // cycle the marker was written
   } entry_t;
 
   typedef struct {
@@ -134,6 +140,26 @@ module nbk_router_scoreboard (
   int unsigned cycle = 0;
   int wrr_log[$];
   int departures_on[4];
+
+  // Loss markers
+  bit pending_on[4];
+  logic [3:0] pending_class[4];
+  int pending_count[4];
+  int unsigned pending_since[4];
+  bit pending_class_free[4];
+  bit pending_now[4];  // a pending loss is written in this cycle
+  bit marker_read_now[4];
+  bit reset_marker_due[4];
+  int reset_count[4];
+  int reset_count_alt[4];
+  int level_start[4];
+  int level_start_last[4];
+  logic [3:0] rx_locked_last = 0;
+  int losses[4];  // losses recorded while delta coding was on
+  int markers_written[4];
+  int markers_out[4];
+  int marker_losses_out[4];
+  int markers_discarded[4];
   logic [3:0] port_rst_last = 0;
   logic [3:0] fc_xoff_last = 0;
 
@@ -161,6 +187,8 @@ module nbk_router_scoreboard (
       quiet[p]       = 0;
       resend_due[p].delete();
       resend_optional[p].delete();
+      pending_on[p]       = 0;
+      reset_marker_due[p] = 0;
     end
     up_valid             = 0;
     old_open             = 0;
@@ -182,6 +210,10 @@ module nbk_router_scoreboard (
     entry.command     = command;
     entry.hold_marker = hold_marker;
     entry.reply       = reply;
+    entry.marker      = 0;
+    entry.class_free  = 0;
+    entry.count_alt   = -1;
+    entry.written     = cycle;
     expected[source][dest].push_back(entry);
   endfunction
 
@@ -273,6 +305,9 @@ module nbk_router_scoreboard (
   endfunction
 
   function automatic void link_reset(int p);
+    foreach (expected[p][DEST_UP][i])
+    if (expected[p][DEST_UP][i].marker && !expected[p][DEST_UP][i].may_lose) markers_discarded[p]++;
+    pending_on[p]  = 0;
     data_stored[p] = 0;
     cmd_stored[p]  = 0;
     reserved[p]    = 0;
@@ -312,8 +347,10 @@ module nbk_router_scoreboard (
   function automatic void end_of_packet(int p, logic [1:0] kind, logic [63:0] data, bit crc_ok);
     packet_t packet;
     bit      is_cmd;
+    bit      own;
     packet.kind = kind;
     packet.data = data;
+    own         = reserved[p] == 1;
     reserved[p] = 0;
     if (verbose)
       $display(
@@ -327,6 +364,7 @@ module nbk_router_scoreboard (
       );
     if (!crc_ok) begin
       expect_crc[p]++;
+      loss(p, NBK_ERR_PACKET_CRC, own);
       return;
     end
     is_cmd = is_command(kind, data);
@@ -364,6 +402,9 @@ module nbk_router_scoreboard (
         execution.command     = next_command;
         execution.hold_marker = 0;
         execution.reply       = 0;
+        execution.marker      = 0;
+        execution.class_free  = 0;
+        execution.count_alt   = -1;
         executions[p].push_back(execution);
       end
       for (int q = 0; q < 4; q++) begin
@@ -389,10 +430,14 @@ module nbk_router_scoreboard (
       end
       if (int'(hop_of(data)) + 1 > int'(hop_limit)) begin
         expect_hop_kill[p]++;
+        loss(p, NBK_ERR_HOP_KILL, own);
         return;
       end
-      if (data_stored[p] >= NBK_DATA_FIFO_PACKETS) begin
+      // Without a reservation, the cycle in which a pending loss is written
+      // counts as a full FIFO
+      if (data_stored[p] >= NBK_DATA_FIFO_PACKETS || (!own && pending_now[p])) begin
         expect_overflow[p]++;
+        loss(p, NBK_ERR_FIFO_OVERFLOW, 0);
         return;
       end
       data_stored[p]++;
@@ -418,10 +463,22 @@ module nbk_router_scoreboard (
     else dropped++;
   endfunction
 
+  function automatic bit entry_match(entry_t entry, logic [65:0] packet);
+    logic [63:0] want;
+    if (!entry.marker) return {entry.packet.kind, entry.packet.data} === packet;
+    if (!is_marker(packet[65:64], packet[63:0])) return 0;
+    want = entry.packet.data;
+    if (entry.class_free)
+      want[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] = packet[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO];
+    if (entry.count_alt >= 0 && marker_count(packet[63:0]) == entry.count_alt)
+      want[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO] = 16'(entry.count_alt);
+    return seal(NBK_KIND_CTRL, want) === packet[63:0];
+  endfunction
+
   // Finds the packet at the head of a queue, past entries that may be lost
   function automatic int find_head(ref entry_t pending[$], input logic [65:0] packet);
     foreach (pending[i]) begin
-      if ({pending[i].packet.kind, pending[i].packet.data} === packet) return i;
+      if (entry_match(pending[i], packet)) return i;
       if (!pending[i].may_lose) return -1;
     end
     return -1;
@@ -478,7 +535,7 @@ module nbk_router_scoreboard (
         for (int d = 0; d < NUM_DESTS && source < 0; d++) begin
           if (d != q && d != DEST_UP) continue;
           foreach (expected[s][d][i]) begin
-            if ({expected[s][d][i].packet.kind, expected[s][d][i].packet.data} === packet) begin
+            if (entry_match(expected[s][d][i], packet)) begin
               source = s;
               dest   = d;
               index  = i;
@@ -556,6 +613,11 @@ module nbk_router_scoreboard (
         hold_model   = 1;
       end
       if (source < 4 && !entry.may_lose) data_stored[source]--;
+      if (entry.marker) begin
+        markers_out[source]++;
+        marker_losses_out[source] += marker_count(data);
+        if (verbose) $display("%0t: port %0d forwards %s", $time, source, describe_marker(data));
+      end
       if (log_wrr) wrr_log.push_back(source);
     end else begin
       `NBK_CHECK(1, "downstream packet");
@@ -597,6 +659,76 @@ module nbk_router_scoreboard (
         commands[id].exec_left--;
         command_done(id);
       end
+    end
+  endfunction
+
+  // Losses are recorded on every port but the upstream one while delta coding is on
+  function automatic bit recording(int p);
+    return mode_delta && !(up_valid && p == up);
+  endfunction
+
+  function automatic void write_marker(int p, logic [3:0] cause, int count, bit class_free,
+                                       int count_alt = -1);
+    packet_t packet;
+    packet.kind = NBK_KIND_CTRL;
+    packet.data = make_marker(chip_id, cause, p, count);
+    push(p, DEST_UP, packet);
+    expected[p][DEST_UP][$].marker     = 1;
+    expected[p][DEST_UP][$].class_free = class_free;
+    expected[p][DEST_UP][$].count_alt  = count_alt;
+    data_stored[p]++;
+    markers_written[p]++;
+    if (verbose) $display("%0t: port %0d writes %s", $time, p, describe_marker(packet.data));
+  endfunction
+
+  function automatic int saturate(int count);
+    return count > 'hFFFF ? 'hFFFF : count;
+  endfunction
+
+  function automatic void loss(int p, logic [3:0] cause, bit own);
+    int last;
+    if (!recording(p)) return;
+    losses[p]++;
+    if (verbose) $display("%0t: port %0d loses a packet, class %0d, own slot %0d", $time, p, cause, own);
+    last = expected[p][DEST_UP].size() - 1;
+
+    // Unread marker last in the FIFO: add to it
+    if (last >= 0 && expected[p][DEST_UP][last].marker && !expected[p][DEST_UP][last].may_lose &&
+        !marker_read_now[p]) begin
+      logic [63:0] data;
+      data = expected[p][DEST_UP][last].packet.data;
+      data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO] = 16'(saturate(marker_count(data) + 1));
+      if (expected[p][DEST_UP][last].written == cycle && !pending_now[p] &&
+          marker_class(data) != int'(cause))
+        expected[p][DEST_UP][last].class_free = 1;
+      expected[p][DEST_UP][last].packet.data = seal(NBK_KIND_CTRL, data);
+      if (expected[p][DEST_UP][last].count_alt >= 0)
+        expected[p][DEST_UP][last].count_alt = saturate(expected[p][DEST_UP][last].count_alt + 1);
+      return;
+    end
+
+    // Own slot: one marker, with what is pending ahead of it
+    if (own) begin
+      if (pending_on[p]) begin
+        write_marker(p, pending_class[p], saturate(pending_count[p] + 1),
+                     pending_class_free[p] || (pending_since[p] == cycle && pending_class[p] != cause));
+        pending_on[p] = 0;
+      end else begin
+        write_marker(p, cause, 1, 0);
+      end
+      return;
+    end
+
+    // No slot: pending until a slot is free
+    if (pending_on[p]) begin
+      pending_count[p] = saturate(pending_count[p] + 1);
+      if (pending_since[p] == cycle && pending_class[p] != cause) pending_class_free[p] = 1;
+    end else begin
+      pending_on[p]         = 1;
+      pending_class[p]      = cause;
+      pending_count[p]      = 1;
+      pending_since[p]      = cycle;
+      pending_class_free[p] = 0;
     end
   endfunction
 
@@ -686,23 +818,64 @@ module nbk_router_scoreboard (
       for (int p = 0; p < 4; p++) begin
         data_before[p] = data_stored[p] + (reserved[p] == 1);
         cmd_before[p]  = cmd_stored[p] + (reserved[p] == 2);
+        level_start[p] = data_before[p];
+      end
+
+      // A marker taken by a transmitter in this cycle takes no more losses
+      for (int p = 0; p < 4; p++) begin
+        int last;
+        marker_read_now[p] = 0;
+        last               = expected[p][DEST_UP].size() - 1;
+        if (last < 0 || !expected[p][DEST_UP][last].marker) continue;
+        for (int q = 0; q < 4; q++)
+        if (m_tx_valid[q] && m_tx_ready[q] &&
+            entry_match(expected[p][DEST_UP][last], {m_tx_kind[2*q+:2], m_tx_data[64*q+:64]}))
+          marker_read_now[p] = 1;
       end
 
       if (route_write) route_written();
       check_failover();
 
       for (int p = 0; p < 4; p++) begin
-        if (port_rst[p] && !port_rst_last[p]) link_reset(p);
+        pending_now[p] = 0;
+        if (port_rst[p] && !port_rst_last[p]) begin
+          // The reset counts FIFO_LEVEL of the cycle before it. That register
+          // shows the level from before that cycle's own events, which the
+          // directed tests keep quiet, so the later level is accepted as well.
+          reset_marker_due[p] = recording(p);
+          reset_count[p]      = level_start_last[p];
+          reset_count_alt[p]  = level_start[p];
+          link_reset(p);
+        end
         if (port_rst[p]) continue;
+        if (port_rst_last[p] && reset_marker_due[p]) begin
+          write_marker(p, NBK_ERR_LOCK_LOST, reset_count[p], 0,
+                       reset_count_alt[p] != reset_count[p] ? reset_count_alt[p] : -1);
+          reset_marker_due[p] = 0;
+        end
+        if (!mode_delta) pending_on[p] = 0;
+        if (pending_on[p] && data_stored[p] + (reserved[p] == 1) < NBK_DATA_FIFO_PACKETS) begin
+          write_marker(p, pending_class[p], pending_count[p], pending_class_free[p]);
+          pending_on[p]  = 0;
+          pending_now[p] = 1;
+        end
+        if (rx_locked_last[p] && !rx_locked[p] && !port_rst_last[p])
+          loss(p, NBK_ERR_LOCK_LOST, 0);
         if (rx_pkt_abort[p]) begin
+          bit own;
+          own         = reserved[p] == 1;
           reserved[p] = 0;
           if (verbose) $display("%0t: port %0d aborts a packet", $time, p);
+          loss(p, NBK_ERR_PACKET_ABORT, own);
         end
         if (rx_pkt_valid[p])
           end_of_packet(p, rx_pkt_kind[2*p+:2], rx_pkt_data[64*p+:64], rx_pkt_crc_ok[p]);
+        if (rx_sop_lost[p]) loss(p, NBK_ERR_CODE, 0);
         if (rx_sop_valid[p]) start_of_packet(p);
       end
-      port_rst_last <= port_rst;
+      port_rst_last    <= port_rst;
+      rx_locked_last   <= rx_locked;
+      level_start_last = level_start;
 
       if (s_local_valid && s_local_ready) local_taken();
       if (m_cmd_valid && m_cmd_ready) command_taken();
@@ -780,6 +953,19 @@ module nbk_router_scoreboard (
                     "fifo_overflow_event[%0d] pulses", p));
       `NBK_CHECK_EQ(seen_hop_kill[p], expect_hop_kill[p], $sformatf("hop_kill_event[%0d] pulses", p
                     ));
+    end
+    for (int p = 0; p < 4; p++) begin
+      `NBK_CHECK(!pending_on[p], $sformatf("loss pending on port %0d never written", p));
+      if (losses[p] != 0 || markers_out[p] != 0)
+        $display(
+            "scoreboard: port %0d lost %0d packets, wrote %0d markers, %0d markers with %0d losses left upstream, %0d discarded by a reset",
+            p,
+            losses[p],
+            markers_written[p],
+            markers_out[p],
+            marker_losses_out[p],
+            markers_discarded[p]
+        );
     end
     $display(
         "scoreboard: %0d packets delivered, %0d commands executed, %0d dropped silently, %0d left",

@@ -21,6 +21,8 @@ module nbk_router_tb;
   logic [  3:0] rx_pkt_abort;
   logic [  3:0] rx_locked = 4'hF;
   logic [  3:0] port_rst = 0;
+  logic [  3:0] rx_sop_lost;
+  logic         mode_delta = 0;
 
   // Transmit side
   logic [  3:0] m_tx_valid;
@@ -84,8 +86,8 @@ module nbk_router_tb;
       .rx_pkt_abort       (rx_pkt_abort),
       .rx_locked          (rx_locked),
       .port_rst           (port_rst),
-      .rx_sop_lost        (4'b0000),
-      .mode_delta         (1'b0),
+      .rx_sop_lost        (rx_sop_lost),
+      .mode_delta         (mode_delta),
       .m_tx_valid         (m_tx_valid),
       .m_tx_ready         (m_tx_ready),
       .m_tx_pending       (),
@@ -133,6 +135,7 @@ module nbk_router_tb;
   ) u_rx0 (
       .clk       (clk),
       .port_rst  (port_rst[0]),
+      .locked    (rx_locked[0]),
       .fc_xoff   (fc_xoff[0]),
       .sop_valid (rx_sop_valid[0]),
       .sop_kind  (rx_sop_kind[1:0]),
@@ -140,13 +143,15 @@ module nbk_router_tb;
       .pkt_data  (rx_pkt_data[63:0]),
       .pkt_kind  (rx_pkt_kind[1:0]),
       .pkt_crc_ok(rx_pkt_crc_ok[0]),
-      .pkt_abort (rx_pkt_abort[0])
+      .pkt_abort (rx_pkt_abort[0]),
+      .sop_lost  (rx_sop_lost[0])
   );
   nbk_router_rx_model #(
       .PORT(1)
   ) u_rx1 (
       .clk       (clk),
       .port_rst  (port_rst[1]),
+      .locked    (rx_locked[1]),
       .fc_xoff   (fc_xoff[1]),
       .sop_valid (rx_sop_valid[1]),
       .sop_kind  (rx_sop_kind[3:2]),
@@ -154,13 +159,15 @@ module nbk_router_tb;
       .pkt_data  (rx_pkt_data[127:64]),
       .pkt_kind  (rx_pkt_kind[3:2]),
       .pkt_crc_ok(rx_pkt_crc_ok[1]),
-      .pkt_abort (rx_pkt_abort[1])
+      .pkt_abort (rx_pkt_abort[1]),
+      .sop_lost  (rx_sop_lost[1])
   );
   nbk_router_rx_model #(
       .PORT(2)
   ) u_rx2 (
       .clk       (clk),
       .port_rst  (port_rst[2]),
+      .locked    (rx_locked[2]),
       .fc_xoff   (fc_xoff[2]),
       .sop_valid (rx_sop_valid[2]),
       .sop_kind  (rx_sop_kind[5:4]),
@@ -168,13 +175,15 @@ module nbk_router_tb;
       .pkt_data  (rx_pkt_data[191:128]),
       .pkt_kind  (rx_pkt_kind[5:4]),
       .pkt_crc_ok(rx_pkt_crc_ok[2]),
-      .pkt_abort (rx_pkt_abort[2])
+      .pkt_abort (rx_pkt_abort[2]),
+      .sop_lost  (rx_sop_lost[2])
   );
   nbk_router_rx_model #(
       .PORT(3)
   ) u_rx3 (
       .clk       (clk),
       .port_rst  (port_rst[3]),
+      .locked    (rx_locked[3]),
       .fc_xoff   (fc_xoff[3]),
       .sop_valid (rx_sop_valid[3]),
       .sop_kind  (rx_sop_kind[7:6]),
@@ -182,7 +191,8 @@ module nbk_router_tb;
       .pkt_data  (rx_pkt_data[255:192]),
       .pkt_kind  (rx_pkt_kind[7:6]),
       .pkt_crc_ok(rx_pkt_crc_ok[3]),
-      .pkt_abort (rx_pkt_abort[3])
+      .pkt_abort (rx_pkt_abort[3]),
+      .sop_lost  (rx_sop_lost[3])
   );
 
   nbk_router_tx_model u_tx0 (
@@ -413,6 +423,7 @@ module nbk_router_tb;
       else controller_reports++;
       return;
     end
+    if (is_marker(kind, data)) return;
     if (kind == NBK_KIND_CTRL && data[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY) begin
       controller_replies++;
       return;
@@ -1260,6 +1271,521 @@ module nbk_router_tb;
   endtask
 
   //----------------------------------------------------------------------------
+  // Loss markers. Upstream is port 0 and the losses are made on port 2, whose
+  // stream is checked here as it commits on port 0, besides the scoreboard.
+
+  int loss_seq[4];
+
+  task automatic loss_setup(logic [6:0] chip);
+    setup_route(chip, 0, 4'h1, 4'hE);
+    for (int p = 1; p < 4; p++) `NBK_RX(p, honour_xoff = 0)
+    mode_delta = 1;
+    cycles(10);
+  endtask
+
+  // One packet of the port's stream, lost or not
+  task automatic send_packet(int p, bit bad_crc = 0, bit abort = 0, logic [4:0] hop = 1,
+                             bit lost_sop = 0);
+    `NBK_RX(p, push(make_data(p, loss_seq[p], 7'd12, hop), bad_crc, abort, lost_sop))
+    loss_seq[p]++;
+    while (rx_pending(p) != 0) cycles(1);
+    cycles(NBK_CLOCKS_PER_PACKET + 2 * NBK_CLOCKS_PER_CHAR + 20);
+  endtask
+
+  task automatic send_packets(int p, int count);
+    repeat (count) send_packet(p);
+  endtask
+
+  task automatic soft_reset(int p);
+    for (int q = 0; q < 4; q++) `NBK_TX(q, withdraw_ok = 1)
+    port_rst[p] = 1;
+    cycles(1);
+    rx_locked[p] = 0;
+    cycles(NBK_LINK_RESET_CYCLES - 1);
+    port_rst[p] = 0;
+    cycles(2);
+    for (int q = 0; q < 4; q++) `NBK_TX(q, withdraw_ok = 0)
+    cycles(50);
+    rx_locked[p] = 1;
+    cycles(20);
+  endtask
+
+  // Port p's packets and markers as they were committed on port 0, from index
+  // from on: D<seq> for a packet, M<class>:<count> for a marker
+  function automatic string port_stream(int p, int from);
+    string text;
+    text = "";
+    for (int i = from; i < u_tx0.commit_packet.size(); i++) begin
+      logic [65:0] packet;
+      packet = u_tx0.commit_packet[i];
+      if (is_marker(packet[65:64], packet[63:0])) begin
+        if (int'(packet[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]) == p)
+          text = {
+            text,
+            $sformatf(" M%0d:%0d", marker_class(packet[63:0]), marker_count(packet[63:0]))
+          };
+      end else if (!is_router_built(packet[65:64], packet[63:0]) &&
+                   !(packet[65:64] == NBK_KIND_CTRL &&
+                     packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY) &&
+                   int'(packet[TAG_SRC_HI:TAG_SRC_LO]) == p) begin
+        text = {text, $sformatf(" D%0d", packet[TAG_SEQ_HI:TAG_SEQ_LO])};
+      end
+    end
+    return text;
+  endfunction
+
+  task automatic wait_sent();
+    for (int i = 0; i < 200 && !(all_delivered() && !u_tx0.holding); i++)
+      cycles(NBK_CLOCKS_PER_PACKET);
+    cycles(NBK_CLOCKS_PER_PACKET);
+  endtask
+
+  // Lets the transmitter of port 0 take one packet and returns in the cycle it
+  // does, so that a test can place an event in the cycle of the read
+  task automatic take_one();
+    u_tx0.credits = 1;
+    #1;
+    for (int i = 0; i < 1000 && !(m_tx_valid[0] && m_tx_ready[0]); i++) cycles(1);
+    `NBK_CHECK(m_tx_valid[0] && m_tx_ready[0], "packet taken upstream");
+  endtask
+
+  // Lost start-of-packet pulses, one every other cycle
+  task automatic sop_lost_pulses(int p, int count);
+    repeat (count) begin
+      `NBK_RX(p, sop_lost_now())
+      cycles(1);
+    end
+  endtask
+
+  task automatic check_stream(int p, int from, string want, string what);
+    string seen;
+    wait_sent();
+    seen = port_stream(p, from);
+    `NBK_CHECK(seen == want, $sformatf("%s: port %0d upstream stream is '%s', expected '%s'", what,
+               p, seen, want));
+  endtask
+
+  function automatic string data_run(int first, int last);
+    string text;
+    text = "";
+    for (int i = first; i <= last; i++) text = {text, $sformatf(" D%0d", i)};
+    return text;
+  endfunction
+
+  //----------------------------------------------------------------------------
+  // The example of the specification: chip 9, bad CRC on port 2
+  task automatic test_loss_example();
+    int          from;
+    logic [65:0] marker;
+    bit          found;
+    loss_setup(7'd9);
+    `NBK_CHECK_EQ(make_marker(7'd9, NBK_ERR_PACKET_CRC, 2, 1), 64'h009A810000C00077,
+                  "testbench marker for the example");
+    from = u_tx0.commit_packet.size();
+    send_packet(2);
+    send_packet(2, 1);
+    send_packet(2);
+    check_stream(2, from, " D0 M4:1 D2", "one bad CRC");
+    found = 0;
+    for (int i = from; i < u_tx0.commit_packet.size(); i++)
+    if (is_marker(u_tx0.commit_packet[i][65:64], u_tx0.commit_packet[i][63:0])) begin
+      marker = u_tx0.commit_packet[i];
+      found  = 1;
+    end
+    `NBK_CHECK(found, "marker of the example sent upstream");
+    if (found) `NBK_CHECK_EQ(marker, {NBK_KIND_CTRL, 64'h009A810000C00077}, "marker of the example");
+
+    // The next packet is lost too before the marker is read
+    u_tx0.credits = 0;
+    send_packet(2, 1);
+    send_packet(2, 1);
+    u_tx0.credits = -1;
+    send_packet(2);
+    check_stream(2, from, " D0 M4:1 D2 M4:2 D5", "two bad CRCs before the marker is read");
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
+  // One marker for each kind of loss, between the packets around it
+  task automatic test_loss_kind(string kind);
+    int      from;
+    string   want;
+    packet_t cut;
+    packet_t cutter;
+    loss_setup(7'd12);
+    from = u_tx0.commit_packet.size();
+    send_packet(2);
+    case (kind)
+      "crc": begin
+        send_packet(2, 1);
+        send_packet(2);
+        want = " D0 M4:1 D2";
+      end
+      "abort": begin
+        // Cut by an idle or a code error, then by the next start-of-packet
+        send_packet(2, 0, 1);
+        send_packet(2);
+        cut    = make_data(2, 3, 7'd12, 5'd1);
+        cutter = make_data(2, 4, 7'd12, 5'd1);
+        u_rx2.sop_now(cut.kind);
+        cycles(5 * NBK_CLOCKS_PER_CHAR);
+        u_rx2.abort_now(1, cutter.kind);
+        cycles(8 * NBK_CLOCKS_PER_CHAR - 2);
+        u_rx2.end_now(cutter);
+        cycles(2 * NBK_CLOCKS_PER_CHAR);
+        loss_seq[2] = 5;
+        send_packet(2);
+        want = " D0 M14:1 D2 M14:1 D4 D5";
+      end
+      "hop_kill": begin
+        send_packet(2, 0, 0, 5'd31);
+        send_packet(2);
+        want = " D0 M7:1 D2";
+      end
+      "overflow": begin
+        u_tx0.credits = 0;
+        send_packets(2, NBK_DATA_FIFO_PACKETS);
+        `NBK_CHECK_EQ(int'(fifo_level[11:8]), NBK_DATA_FIFO_PACKETS, "fifo_level of the full FIFO");
+        send_packet(2);
+        `NBK_CHECK_EQ(int'(fifo_level[11:8]), NBK_DATA_FIFO_PACKETS,
+                      "fifo_level with the loss pending");
+        u_tx0.credits = -1;
+        cycles(NBK_CLOCKS_PER_PACKET);
+        send_packet(2);
+        want = {data_run(0, NBK_DATA_FIFO_PACKETS), $sformatf(
+                " M10:1 D%0d", NBK_DATA_FIFO_PACKETS + 2)};
+      end
+      "sop_lost": begin
+        send_packet(2, 0, 0, 5'd1, 1);
+        send_packet(2);
+        want = " D0 M6:1 D2";
+      end
+      "lock": begin
+        // No packet open
+        rx_locked[2] = 0;
+        cycles(500);
+        rx_locked[2] = 1;
+        cycles(100);
+        send_packet(2);
+        // A packet open: the receiver cuts it in the next cycle
+        u_rx2.follow_lock = 1;
+        rx_push(2, make_data(2, loss_seq[2], 7'd12, 5'd1));
+        loss_seq[2]++;
+        while (!rx_sop_valid[2]) cycles(1);
+        cycles($urandom_range(300, 10));
+        rx_locked[2] = 0;
+        cycles(500);
+        rx_locked[2] = 1;
+        cycles(100);
+        send_packet(2);
+        want = " D0 M8:1 D1 M8:2 D3";
+      end
+      "link_reset": begin
+        // Nothing stored
+        soft_reset(2);
+        send_packet(2);
+        // Two packets and a marker stored, a third packet open
+        u_tx0.credits = 0;
+        send_packet(2);
+        send_packet(2, 1);
+        send_packet(2);
+        rx_push(2, make_data(2, loss_seq[2], 7'd12, 5'd1));
+        loss_seq[2]++;
+        while (!rx_sop_valid[2]) cycles(1);
+        cycles(100);
+        `NBK_CHECK_EQ(int'(fifo_level[11:8]), 4, "fifo_level before the soft link reset");
+        soft_reset(2);
+        u_tx0.credits = -1;
+        send_packet(2);
+        want = " D0 M8:0 D1 M8:4 D6";
+      end
+      default: `NBK_ERROR($sformatf("unknown loss kind %s", kind));
+    endcase
+    check_stream(2, from, want, kind);
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Losses in a row: one marker while it is unread, a new one once it is read
+  task automatic test_loss_burst();
+    int from;
+    loss_setup(7'd13);
+    from          = u_tx0.commit_packet.size();
+    u_tx0.credits = 0;
+    send_packet(2);
+    send_packet(2, 1);
+    send_packet(2, 0, 1);
+    send_packet(2, 0, 0, 5'd1, 1);
+    send_packet(2, 0, 0, 5'd31);
+    send_packet(2);
+    send_packet(2, 0, 0, 5'd1, 1);
+    u_tx0.credits = -1;
+    check_stream(2, from, " D0 M4:4 D5 M6:1", "losses in a row");
+
+    // A loss in the cycle the marker is read makes a new marker
+    u_tx0.credits = 0;
+    send_packet(2, 1);
+    cycles(50);
+    take_one();
+    u_rx2.sop_lost_now();
+    cycles(50);
+    u_rx2.sop_lost_now();
+    cycles(50);
+    u_tx0.credits = -1;
+    send_packet(2);
+    check_stream(2, from, " D0 M4:4 D5 M6:1 M4:1 M6:2 D8", "loss in the cycle of the read");
+
+    // A loss after the read
+    u_tx0.credits = 0;
+    send_packet(2, 1);
+    cycles(50);
+    u_tx0.credits = 1;
+    cycles(20);
+    send_packet(2, 0, 0, 5'd1, 1);
+    u_tx0.credits = -1;
+    send_packet(2);
+    check_stream(2, from, " D0 M4:4 D5 M6:1 M4:1 M6:2 D8 M4:1 M6:1 D11", "loss after the read");
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Losses at a full FIFO are pending until a slot is free
+  task automatic test_loss_full_fifo();
+    int      from;
+    int      first;
+    packet_t late;
+    string   want;
+    loss_setup(7'd14);
+    from          = u_tx0.commit_packet.size();
+
+    // A bad CRC, a lost start-of-packet and an overflow at a full FIFO
+    u_tx0.credits = 0;
+    send_packets(2, NBK_DATA_FIFO_PACKETS);
+    send_packet(2, 1);
+    send_packet(2, 0, 0, 5'd1, 1);
+    send_packet(2);
+    `NBK_CHECK_EQ(int'(fifo_level[11:8]), NBK_DATA_FIFO_PACKETS, "fifo_level with losses pending");
+    u_tx0.credits = -1;
+    cycles(NBK_CLOCKS_PER_PACKET);
+    send_packet(2);
+    want = {data_run(0, 7), " M4:3 D11"};
+    check_stream(2, from, want, "losses at a full FIFO");
+    drain(20000);
+
+    // A packet without a reservation ends in the cycle the pending loss is written
+    u_tx0.credits = 0;
+    first         = loss_seq[2];
+    send_packets(2, NBK_DATA_FIFO_PACKETS);
+    u_rx2.sop_lost_now();
+    cycles(50);
+    late = make_data(2, loss_seq[2], 7'd12, 5'd1);
+    loss_seq[2]++;
+    u_rx2.sop_now(late.kind);
+    cycles(8 * NBK_CLOCKS_PER_CHAR - 2);
+    take_one();
+    cycles(1);
+    u_rx2.end_now(late);
+    cycles(50);
+    u_tx0.credits = -1;
+    send_packet(2);
+    want = {want, data_run(first, first + 7), $sformatf(" M6:2 D%0d", first + 9)};
+    check_stream(2, from, want, "packet ending in the cycle of the pending write");
+    drain(20000);
+
+    // A loss of lock with the last slot reserved: one marker in that slot
+    u_tx0.credits = 0;
+    first         = loss_seq[2];
+    send_packets(2, NBK_DATA_FIFO_PACKETS - 1);
+    u_rx2.follow_lock = 1;
+    rx_push(2, make_data(2, loss_seq[2], 7'd12, 5'd1));
+    loss_seq[2]++;
+    while (!rx_sop_valid[2]) cycles(1);
+    cycles(100);
+    rx_locked[2] = 0;
+    cycles(500);
+    rx_locked[2] = 1;
+    cycles(100);
+    u_tx0.credits = -1;
+    send_packet(2);
+    want = {want, data_run(first, first + 6), $sformatf(" M8:2 D%0d", first + 8)};
+    check_stream(2, from, want, "loss of lock with the last slot reserved");
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Markers between the right packets while every port is busy and the
+  // upstream port is stopped at random
+  task automatic test_loss_order();
+    loss_setup(7'd16);
+    u_config.write_now(NBK_REG_HOP_LIMIT, 32'd25);
+    for (int p = 1; p < 4; p++) begin
+      rx_traffic(p, 1, 2, 1, 6, 6, 0, 6);
+      `NBK_RX(p, sop_lost_percent = 6)
+      `NBK_RX(p, honour_xoff = 1)
+    end
+    u_tx0.xon_min  = 100;
+    u_tx0.xon_max  = 3000;
+    u_tx0.xoff_min = 100;
+    u_tx0.xoff_max = 4000;
+    tx_random_xoff(0, 1);
+    cycles(150000);
+    drain();
+    u_scoreboard.final_checks();
+    for (int p = 1; p < 4; p++)
+      `NBK_CHECK(u_scoreboard.markers_out[p] > 10, $sformatf("markers from port %0d", p));
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Everything at random with delta coding on
+  bit lock_noise = 0;
+
+  always begin
+    cycles(1);
+    if (lock_noise) begin
+      int p;
+      cycles($urandom_range(20000, 4000));
+      p = $urandom_range(2, 1);
+      if (lock_noise) begin
+        rx_locked[p] = 0;
+        cycles($urandom_range(2000, 50));
+        rx_locked[p] = 1;
+      end
+    end
+  end
+
+  task automatic test_loss_random();
+    int          upstream;
+    logic [31:0] weights;
+    logic [ 6:0] chip;
+    upstream = 0;
+    chip     = 7'($urandom_range(120, 1));
+    weights  = 0;
+    for (int p = 0; p < 4; p++) weights[8*p+:8] = 8'($urandom_range(4, 0));
+    u_config.write_now(NBK_REG_WEIGHT, weights);
+    u_config.write_now(NBK_REG_HOP_LIMIT, 32'($urandom_range(28, 22)));
+    loss_setup(chip);
+    for (int p = 1; p < 4; p++) begin
+      rx_traffic(p, 1, 3, 2, 4, 4, 3, 10);
+      `NBK_RX(p, sop_lost_percent = 4)
+      `NBK_RX(p, honour_xoff = p != 3)
+      `NBK_RX(p, follow_lock = p != 3)
+      tx_random_xoff(p, 1);
+    end
+    tx_random_xoff(0, 1);
+    u_local.random_data    = 1;
+    u_local.gap_max        = 800;
+    u_config.ready_percent = 60;
+    lock_noise             = 1;
+    for (int i = 0; i < 300; i++) begin
+      int         pick;
+      logic [4:0] hop;
+      cycles($urandom_range(1200, 100));
+      pick = $urandom_range(99, 0);
+      hop  = 5'($urandom_range(5, 0));
+      if (pick < 40) rx_push(0, make_tagged_command(chip, hop, SRC_CMD, i));
+      else if (pick < 60)
+        rx_push(0, make_tagged_command(NBK_CHIP_ID_BROADCAST, hop, SRC_CMD, i));
+      else rx_push(0, make_tagged_command(7'($urandom_range(125, 0)), hop, SRC_CMD, i));
+      if (i == 150) soft_reset(1);
+    end
+    lock_noise = 0;
+    cycles(3000);
+    for (int p = 1; p < 4; p++) rx_locked[p] = 1;
+    drain();
+    u_scoreboard.final_checks();
+    for (int p = 1; p < 4; p++)
+      `NBK_CHECK(u_scoreboard.markers_out[p] > 0, $sformatf("markers from port %0d", p));
+    `NBK_CHECK(u_scoreboard.expect_overflow[3] > 0, "overflows on the port that ignores XOFF");
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Delta coding off: the same losses write nothing, a pending loss is
+  // discarded, and a marker already stored still leaves
+  task automatic test_loss_delta_off();
+    int from;
+    loss_setup(7'd17);
+    mode_delta = 0;
+    from       = u_tx0.commit_packet.size();
+    send_packet(2);
+    send_packet(2, 1);
+    send_packet(2, 0, 1);
+    send_packet(2, 0, 0, 5'd31);
+    send_packet(2, 0, 0, 5'd1, 1);
+    rx_locked[2] = 0;
+    cycles(500);
+    rx_locked[2] = 1;
+    cycles(100);
+    send_packet(2);
+    u_tx0.credits = 0;
+    send_packets(2, NBK_DATA_FIFO_PACKETS);
+    send_packet(2);
+    u_tx0.credits = -1;
+    cycles(NBK_CLOCKS_PER_PACKET);
+    send_packet(2);
+    wait_sent();
+    soft_reset(2);
+    send_packet(2);
+    check_stream(2, from, {" D0 D5", data_run(6, 13), " D15 D16"}, "delta coding off");
+    `NBK_CHECK_EQ(u_scoreboard.seen_crc[2], 1, "crc_error_event pulses");
+    `NBK_CHECK_EQ(u_scoreboard.seen_hop_kill[2], 1, "hop_kill_event pulses");
+    `NBK_CHECK_EQ(u_scoreboard.seen_overflow[2], 1, "fifo_overflow_event pulses");
+    drain(20000);
+
+    // A pending loss is discarded when delta coding goes off
+    from          = u_tx0.commit_packet.size();
+    mode_delta    = 1;
+    u_tx0.credits = 0;
+    send_packets(2, NBK_DATA_FIFO_PACKETS);
+    send_packet(2);
+    mode_delta = 0;
+    cycles(20);
+    u_tx0.credits = -1;
+    cycles(NBK_CLOCKS_PER_PACKET);
+    send_packet(2);
+    check_stream(2, from, {data_run(17, 24), " D26"}, "pending loss discarded");
+    drain(20000);
+
+    // A stored marker leaves, and a loss with delta coding off does not add to it
+    from          = u_tx0.commit_packet.size();
+    mode_delta    = 1;
+    u_tx0.credits = 0;
+    send_packet(2);
+    send_packet(2, 1);
+    mode_delta = 0;
+    send_packet(2, 1);
+    u_tx0.credits = -1;
+    send_packet(2);
+    check_stream(2, from, " D27 M4:1 D30", "stored marker after delta coding went off");
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
+  // Counts saturate at FFFF, in a stored marker and in a pending loss
+  task automatic test_loss_saturate();
+    int from;
+    loss_setup(7'd18);
+    from          = u_tx0.commit_packet.size();
+    u_tx0.credits = 0;
+    send_packet(2, 1);
+    sop_lost_pulses(2, 65540);
+    cycles(10);
+    send_packets(2, NBK_DATA_FIFO_PACKETS - 1);
+    sop_lost_pulses(2, 65540);
+    cycles(10);
+    u_tx0.credits = -1;
+    cycles(3 * NBK_CLOCKS_PER_PACKET);
+    send_packet(2);
+    check_stream(2, from, {" M4:65535", data_run(1, 7), " M6:65535 D8"}, "saturated counts");
+    drain();
+    u_scoreboard.final_checks();
+  endtask
+
+  //----------------------------------------------------------------------------
   initial begin
     string       test;
     int unsigned seed;
@@ -1283,6 +1809,18 @@ module nbk_router_tb;
       "model_cex_4":       test_cex_held_child();
       "model_cex_5":       test_cex_level_timing();
       "model_cex_6":       test_cex_waiting_packet();
+      "loss_example":      test_loss_example();
+      "loss_kind": begin
+        string kind;
+        if (!$value$plusargs("kind=%s", kind)) kind = "crc";
+        test_loss_kind(kind);
+      end
+      "loss_burst":        test_loss_burst();
+      "loss_full_fifo":    test_loss_full_fifo();
+      "loss_order":        test_loss_order();
+      "loss_random":       test_loss_random();
+      "loss_delta_off":    test_loss_delta_off();
+      "loss_saturate":     test_loss_saturate();
       default:             `NBK_ERROR($sformatf("unknown test %s", test));
     endcase
     `NBK_FINISH;

@@ -150,6 +150,44 @@ package nbk_router_tb_pkg;
     return seal(NBK_KIND_CTRL, data);
   endfunction
 
+  // Loss marker: an error report of this chip with the in-stream bit
+  function automatic logic [63:0] make_marker(logic [6:0] chip, logic [3:0] cause, int port,
+                                              int count);
+    logic [63:0] data;
+    data                                      = '0;
+    data[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]     = chip;
+    data[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO]       = NBK_SUB_ERROR;
+    data[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO]   = cause;
+    data[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO] = 6'(port);
+    data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]   = count > 'hFFFF ? 16'hFFFF : 16'(count);
+    data[NBK_ERR_IN_STREAM]                   = 1'b1;
+    return seal(NBK_KIND_CTRL, data);
+  endfunction
+
+  function automatic bit is_marker(logic [1:0] kind, logic [63:0] data);
+    return kind == NBK_KIND_CTRL && data[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR &&
+        data[NBK_ERR_IN_STREAM];
+  endfunction
+
+  function automatic int marker_count(logic [63:0] data);
+    return int'(data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+  endfunction
+
+  function automatic int marker_class(logic [63:0] data);
+    return int'(data[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO]);
+  endfunction
+
+  function automatic string describe_marker(logic [63:0] data);
+    return $sformatf(
+        "marker chip %0d class %0d source %0d count %0d (%016h)",
+        chip_of(data),
+        data[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO],
+        data[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO],
+        data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO],
+        data
+    );
+  endfunction
+
   function automatic bit is_router_built(logic [1:0] kind, logic [63:0] data);
     return kind == NBK_KIND_CTRL && hop_of(data) == 0 &&
         (data[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_FLUSH ||

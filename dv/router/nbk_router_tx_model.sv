@@ -9,6 +9,7 @@ module nbk_router_tx_model (
     input  logic [ 1:0] kind
 );
 
+  import nbk_router_tb_pkg::*;
   `include "nbk_defs.vh"
   `include "nbk_tb.svh"
 
@@ -21,6 +22,7 @@ module nbk_router_tx_model (
   int xoff_max = 2000;
   int kchar_max = 0;
   int credits = -1;  // handshakes still allowed, -1 for no limit
+  bit withdraw_ok = 0;  // a soft link reset elsewhere may empty the queue on offer
 
   bit holding = 0;
   int line_left = 0;
@@ -56,10 +58,17 @@ module nbk_router_tx_model (
       end
     end
 
-    // A packet offered must stay until taken
-    if (last_valid && !last_ready && !rst && !port_rst) begin
-      `NBK_CHECK((valid && ({kind, data} === last_packet)),
-                 "m_tx packet withdrawn or changed before it was taken");
+    // A packet offered must stay until taken. A loss marker may still take
+    // more losses while it waits, so only its count and CRC may grow.
+    if (last_valid && !last_ready && !rst && !port_rst && !withdraw_ok) begin
+      if (valid && is_marker(last_packet[65:64], last_packet[63:0]) && is_marker(kind, data)) begin
+        `NBK_CHECK(data[63:39] === last_packet[63:39] && data[22:8] === last_packet[22:8] &&
+                   marker_count(data) >= marker_count(last_packet[63:0]),
+                   "offered loss marker changed other than by its count");
+      end else begin
+        `NBK_CHECK((valid && ({kind, data} === last_packet)),
+                   "m_tx packet withdrawn or changed before it was taken");
+      end
     end
     last_valid  <= valid === 1'b1;
     last_ready  <= ready;
