@@ -1296,12 +1296,19 @@ module nbk_router_tb;
     repeat (count) send_packet(p);
   endtask
 
-  task automatic soft_reset(int p);
+  // Losses reported in the middle of the reset are not counted
+  task automatic soft_reset(int p, bit noise = 0);
     for (int q = 0; q < 4; q++) `NBK_TX(q, withdraw_ok = 1)
     port_rst[p] = 1;
     cycles(1);
     rx_locked[p] = 0;
-    cycles(NBK_LINK_RESET_CYCLES - 1);
+    cycles(NBK_LINK_RESET_CYCLES / 2);
+    if (noise) begin
+      `NBK_RX(p, sop_lost_now())
+      cycles(2);
+      `NBK_RX(p, abort_now())
+    end
+    cycles(NBK_LINK_RESET_CYCLES / 2 - 1 - (noise ? 3 : 0));
     port_rst[p] = 0;
     cycles(2);
     for (int q = 0; q < 4; q++) `NBK_TX(q, withdraw_ok = 0)
@@ -1420,6 +1427,12 @@ module nbk_router_tb;
       "crc": begin
         send_packet(2, 1);
         send_packet(2);
+        // Nothing for losses on the upstream port
+        rx_push(0, make_command(7'd12, 5'd0, 1'b0, NBK_REG_SCRATCH, 0), 1);
+        rx_push(0, make_data(0, 0, 7'd12, 5'd1), 1);
+        while (rx_pending(0) != 0) cycles(1);
+        cycles(2 * NBK_CLOCKS_PER_PACKET);
+        `NBK_CHECK_EQ(u_scoreboard.seen_crc[0], 2, "bad CRCs on the upstream port");
         want = " D0 M4:1 D2";
       end
       "abort": begin
@@ -1479,7 +1492,18 @@ module nbk_router_tb;
         rx_locked[2] = 1;
         cycles(100);
         send_packet(2);
-        want = " D0 M8:1 D1 M8:2 D3";
+        wait_sent();
+        // A loss of lock adds to an unread marker
+        u_rx2.follow_lock = 0;
+        u_tx0.credits     = 0;
+        send_packet(2, 1);
+        rx_locked[2] = 0;
+        cycles(500);
+        rx_locked[2] = 1;
+        cycles(100);
+        u_tx0.credits = -1;
+        send_packet(2);
+        want = " D0 M8:1 D1 M8:2 D3 M4:2 D5";
       end
       "link_reset": begin
         // Nothing stored
@@ -1495,10 +1519,19 @@ module nbk_router_tb;
         while (!rx_sop_valid[2]) cycles(1);
         cycles(100);
         `NBK_CHECK_EQ(int'(fifo_level[11:8]), 4, "fifo_level before the soft link reset");
+        soft_reset(2, 1);
+        `NBK_CHECK_EQ(int'(fifo_level[11:8]), 1, "fifo_level after the soft link reset");
+        u_tx0.credits = -1;
+        send_packet(2);
+        wait_sent();
+        // A full FIFO with a loss pending: the pending loss is discarded
+        u_tx0.credits = 0;
+        send_packets(2, NBK_DATA_FIFO_PACKETS);
+        send_packet(2, 1);
         soft_reset(2);
         u_tx0.credits = -1;
         send_packet(2);
-        want = " D0 M8:0 D1 M8:4 D6";
+        want = {" D0 M8:0 D1 M8:4 D6 M8:8 D16"};
       end
       default: `NBK_ERROR($sformatf("unknown loss kind %s", kind));
     endcase
@@ -1567,11 +1600,13 @@ module nbk_router_tb;
     send_packet(2, 1);
     send_packet(2, 0, 0, 5'd1, 1);
     send_packet(2);
+    send_packet(2, 0, 1);
+    send_packet(2, 0, 0, 5'd31);
     `NBK_CHECK_EQ(int'(fifo_level[11:8]), NBK_DATA_FIFO_PACKETS, "fifo_level with losses pending");
     u_tx0.credits = -1;
     cycles(NBK_CLOCKS_PER_PACKET);
     send_packet(2);
-    want = {data_run(0, 7), " M4:3 D11"};
+    want = {data_run(0, 7), " M4:5 D13"};
     check_stream(2, from, want, "losses at a full FIFO");
     drain(20000);
 
@@ -1612,6 +1647,28 @@ module nbk_router_tb;
     send_packet(2);
     want = {want, data_run(first, first + 6), $sformatf(" M8:2 D%0d", first + 8)};
     check_stream(2, from, want, "loss of lock with the last slot reserved");
+    drain(20000);
+
+    // The pending loss goes ahead of a start-of-packet in the cycle it is
+    // written, which then finds the FIFO full
+    u_rx2.follow_lock = 0;
+    u_tx0.credits     = 0;
+    first             = loss_seq[2];
+    send_packets(2, NBK_DATA_FIFO_PACKETS);
+    u_rx2.sop_lost_now();
+    cycles(50);
+    late = make_data(2, loss_seq[2], 7'd12, 5'd1);
+    loss_seq[2]++;
+    take_one();
+    cycles(1);
+    u_rx2.sop_now(late.kind);
+    cycles(8 * NBK_CLOCKS_PER_CHAR - 2);
+    u_rx2.end_now(late);
+    cycles(50);
+    u_tx0.credits = -1;
+    send_packet(2);
+    want = {want, data_run(first, first + 7), $sformatf(" M6:2 D%0d", first + 9)};
+    check_stream(2, from, want, "start-of-packet in the cycle of the pending write");
     drain();
     u_scoreboard.final_checks();
   endtask
