@@ -68,7 +68,6 @@ module nbk_router_scoreboard (
     bit reply;
     bit marker;  // loss marker written by the model
     bit class_free;  // losses of one cycle, so the first of them is not fixed
-    int count_alt;  // a second count the marker may carry, -1 for none
     int unsigned written;  // cycle the marker was written
   } entry_t;
 
@@ -151,7 +150,6 @@ module nbk_router_scoreboard (
   bit marker_read_now[4];
   bit reset_marker_due[4];
   int reset_count[4];
-  int reset_count_alt[4];
   int level_start[4];
   int level_start_last[4];
   logic [3:0] rx_locked_last = 0;
@@ -212,7 +210,6 @@ module nbk_router_scoreboard (
     entry.reply       = reply;
     entry.marker      = 0;
     entry.class_free  = 0;
-    entry.count_alt   = -1;
     entry.written     = cycle;
     expected[source][dest].push_back(entry);
   endfunction
@@ -404,7 +401,6 @@ module nbk_router_scoreboard (
         execution.reply       = 0;
         execution.marker      = 0;
         execution.class_free  = 0;
-        execution.count_alt   = -1;
         executions[p].push_back(execution);
       end
       for (int q = 0; q < 4; q++) begin
@@ -470,8 +466,6 @@ module nbk_router_scoreboard (
     want = entry.packet.data;
     if (entry.class_free)
       want[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] = packet[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO];
-    if (entry.count_alt >= 0 && marker_count(packet[63:0]) == entry.count_alt)
-      want[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO] = 16'(entry.count_alt);
     return seal(NBK_KIND_CTRL, want) === packet[63:0];
   endfunction
 
@@ -667,15 +661,13 @@ module nbk_router_scoreboard (
     return mode_delta && !(up_valid && p == up);
   endfunction
 
-  function automatic void write_marker(int p, logic [3:0] cause, int count, bit class_free,
-                                       int count_alt = -1);
+  function automatic void write_marker(int p, logic [3:0] cause, int count, bit class_free);
     packet_t packet;
     packet.kind = NBK_KIND_CTRL;
     packet.data = make_marker(chip_id, cause, p, count);
     push(p, DEST_UP, packet);
     expected[p][DEST_UP][$].marker     = 1;
     expected[p][DEST_UP][$].class_free = class_free;
-    expected[p][DEST_UP][$].count_alt  = count_alt;
     data_stored[p]++;
     markers_written[p]++;
     if (verbose) $display("%0t: port %0d writes %s", $time, p, describe_marker(packet.data));
@@ -702,8 +694,6 @@ module nbk_router_scoreboard (
           marker_class(data) != int'(cause))
         expected[p][DEST_UP][last].class_free = 1;
       expected[p][DEST_UP][last].packet.data = seal(NBK_KIND_CTRL, data);
-      if (expected[p][DEST_UP][last].count_alt >= 0)
-        expected[p][DEST_UP][last].count_alt = saturate(expected[p][DEST_UP][last].count_alt + 1);
       return;
     end
 
@@ -839,18 +829,15 @@ module nbk_router_scoreboard (
       for (int p = 0; p < 4; p++) begin
         pending_now[p] = 0;
         if (port_rst[p] && !port_rst_last[p]) begin
-          // The reset counts FIFO_LEVEL of the cycle before it. That register
-          // shows the level from before that cycle's own events, which the
-          // directed tests keep quiet, so the later level is accepted as well.
+          // FIFO_LEVEL of the cycle before the reset, which does not yet
+          // show the events of that cycle
           reset_marker_due[p] = recording(p);
           reset_count[p]      = level_start_last[p];
-          reset_count_alt[p]  = level_start[p];
           link_reset(p);
         end
         if (port_rst[p]) continue;
         if (port_rst_last[p] && reset_marker_due[p]) begin
-          write_marker(p, NBK_ERR_LOCK_LOST, reset_count[p], 0,
-                       reset_count_alt[p] != reset_count[p] ? reset_count_alt[p] : -1);
+          write_marker(p, NBK_ERR_LOCK_LOST, reset_count[p], 0);
           reset_marker_due[p] = 0;
         end
         if (!mode_delta) pending_on[p] = 0;

@@ -1531,7 +1531,25 @@ module nbk_router_tb;
         soft_reset(2);
         u_tx0.credits = -1;
         send_packet(2);
-        want = {" D0 M8:0 D1 M8:4 D6 M8:8 D16"};
+        wait_sent();
+        // A start-of-packet in the cycle before the reset is not yet in FIFO_LEVEL
+        cut = make_data(2, 99, 7'd12, 5'd1);
+        fork
+          u_rx2.sop_now(cut.kind);
+        join_none
+        cycles(1);
+        soft_reset(2);
+        send_packet(2);
+        wait_sent();
+        // Nor is a read in that cycle
+        u_tx0.credits = 0;
+        send_packets(2, 3);
+        take_one();
+        cycles(1);
+        soft_reset(2);
+        u_tx0.credits = -1;
+        send_packet(2);
+        want = {" D0 M8:0 D1 M8:4 D6 M8:8 D16 M8:0 D17 D18 M8:3 D21"};
       end
       default: `NBK_ERROR($sformatf("unknown loss kind %s", kind));
     endcase
