@@ -1276,11 +1276,14 @@ module nbk_router_tb;
 
   int loss_seq[4];
 
-  task automatic loss_setup(logic [6:0] chip);
+  // Markers are entries of the data FIFO, so the directed tests check
+  // FIFO_LEVEL and the flow-control state exactly
+  task automatic loss_setup(logic [6:0] chip, bit strict = 1);
     setup_route(chip, 0, 4'h1, 4'hE);
     for (int p = 1; p < 4; p++) `NBK_RX(p, honour_xoff = 0)
     mode_delta = 1;
     cycles(10);
+    if (strict) u_scoreboard.fc_mode = u_scoreboard.FC_STRICT;
   endtask
 
   // One packet of the port's stream, lost or not
@@ -1695,7 +1698,7 @@ module nbk_router_tb;
   // Markers between the right packets while every port is busy and the
   // upstream port is stopped at random
   task automatic test_loss_order();
-    loss_setup(7'd16);
+    loss_setup(7'd16, 0);
     u_config.write_now(NBK_REG_HOP_LIMIT, 32'd25);
     for (int p = 1; p < 4; p++) begin
       rx_traffic(p, 1, 2, 1, 6, 6, 0, 6);
@@ -1742,7 +1745,7 @@ module nbk_router_tb;
     for (int p = 0; p < 4; p++) weights[8*p+:8] = 8'($urandom_range(4, 0));
     u_config.write_now(NBK_REG_WEIGHT, weights);
     u_config.write_now(NBK_REG_HOP_LIMIT, 32'($urandom_range(28, 22)));
-    loss_setup(chip);
+    loss_setup(chip, 0);
     for (int p = 1; p < 4; p++) begin
       rx_traffic(p, 1, 3, 2, 4, 4, 3, 10);
       `NBK_RX(p, sop_lost_percent = 4)
