@@ -1433,6 +1433,7 @@ module nbk_router_tb;
         // Nothing for losses on the upstream port
         rx_push(0, make_command(7'd12, 5'd0, 1'b0, NBK_REG_SCRATCH, 0), 1);
         rx_push(0, make_data(0, 0, 7'd12, 5'd1), 1);
+        rx_push(0, make_data(0, 1, 7'd12, 5'd1));
         while (rx_pending(0) != 0) cycles(1);
         cycles(2 * NBK_CLOCKS_PER_PACKET);
         `NBK_CHECK_EQ(u_scoreboard.seen_crc[0], 2, "bad CRCs on the upstream port");
@@ -1457,7 +1458,39 @@ module nbk_router_tb;
       "hop_kill": begin
         send_packet(2, 0, 0, 5'd31);
         send_packet(2);
+        // Commands are not bound upstream: a killed copy or a command from a
+        // port without CMD_ENABLE writes no marker
+        rx_push(2, make_tagged_command(7'd1, 5'd31, SRC_CMD + 2, 0));
+        while (rx_pending(2) != 0) cycles(1);
+        cycles(2 * NBK_CLOCKS_PER_PACKET);
+        u_config.write_now(NBK_REG_CMD_ENABLE, 32'h5);
+        rx_push(2, make_tagged_command(7'd1, 5'd31, SRC_CMD + 2, 1));
+        while (rx_pending(2) != 0) cycles(1);
+        cycles(2 * NBK_CLOCKS_PER_PACKET);
+        `NBK_CHECK_EQ(u_scoreboard.seen_hop_kill[2], 2, "hop_kill_event pulses of port 2");
         want = " D0 M7:1 D2";
+      end
+      "route_change": begin
+        // A marker left in the FIFO of the new upstream port still leaves,
+        // and from then on port 0 writes markers and port 1 none
+        u_tx0.credits = 0;
+        send_packet(1, 1);
+        cycles(100);
+        u_config.write_now(NBK_REG_ROUTE, 32'h2);
+        u_tx0.credits = -1;
+        cycles(2 * NBK_CLOCKS_PER_PACKET);
+        `NBK_CHECK_EQ(upstream_port, 2'd1, "upstream after the ROUTE write");
+        `NBK_CHECK_EQ(u_scoreboard.markers_out[1], 1, "marker of port 1 sent");
+        send_packet(1, 1);
+        send_packet(1, 0, 1);
+        send_packet(0);
+        send_packet(0, 1);
+        send_packet(0);
+        send_packet(2);
+        wait_sent();
+        `NBK_CHECK_EQ(u_scoreboard.markers_out[1], 1, "markers of the upstream port");
+        `NBK_CHECK_EQ(u_scoreboard.markers_out[0], 1, "markers of the former upstream port");
+        want = " D0";
       end
       "overflow": begin
         u_tx0.credits = 0;

@@ -112,3 +112,7 @@ TEST_router_loss_delta_off_ARGS := +seed=43 +test=loss_delta_off +timeout=600000
 TESTS += router_loss_saturate
 TEST_router_loss_saturate_BENCH := router_tb
 TEST_router_loss_saturate_ARGS := +seed=44 +test=loss_saturate +timeout=600000
+
+TESTS += router_loss_route_change
+TEST_router_loss_route_change_BENCH := router_tb
+TEST_router_loss_route_change_ARGS := +seed=45 +test=loss_kind +kind=route_change +timeout=400000
