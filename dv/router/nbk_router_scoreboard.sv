@@ -684,6 +684,9 @@ module nbk_router_scoreboard (
     if (verbose) $display("%0t: port %0d loses a packet, class %0d, own slot %0d", $time, p, cause, own);
     last = expected[p][DEST_UP].size() - 1;
 
+    // Losses of one cycle have no order, so a marker that starts with two of
+    // them may carry the class of either
+
     // Unread marker last in the FIFO: add to it
     if (last >= 0 && expected[p][DEST_UP][last].marker && !expected[p][DEST_UP][last].may_lose &&
         !marker_read_now[p]) begin

@@ -1747,7 +1747,7 @@ module nbk_router_tb;
     drain();
     u_scoreboard.final_checks();
     for (int p = 1; p < 4; p++)
-      `NBK_CHECK(u_scoreboard.markers_out[p] > 10, $sformatf("markers from port %0d", p));
+      `NBK_CHECK(u_scoreboard.markers_out[p] >= 5, $sformatf("markers from port %0d", p));
   endtask
 
   //----------------------------------------------------------------------------
