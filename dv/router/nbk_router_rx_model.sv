@@ -190,11 +190,11 @@ module nbk_router_rx_model #(
     sop_valid <= 0;
   endtask
 
-  task automatic end_now(packet_t packet, bit bad_crc = 0);
+  task automatic end_now(packet_t packet);
     pkt_valid  <= 1;
     pkt_kind   <= packet.kind;
-    pkt_data   <= bad_crc ? packet.data ^ 64'h100 : packet.data;
-    pkt_crc_ok <= !bad_crc;
+    pkt_data   <= packet.data;
+    pkt_crc_ok <= 1;
     @(posedge clk);
     pkt_valid <= 0;
   endtask
