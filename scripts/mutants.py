@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants and run each against the test that should catch it.
 
-  mutants.py draw --unit NAME --files GLOB --count N --test TEST --seed S
+  mutants.py draw --unit NAME --files GLOB [--lines LIST] --count N --test TEST --seed S
   mutants.py run [--id ID ...] [--jobs N] [--beside DIR]
   mutants.py relocate
 
@@ -16,14 +16,16 @@ give the same rows. Half the lines (rounded up) are control lines:
   * a line with if, case, for or ?:, or with a name containing valid, ready,
     full, empty or count.
 
-Every other line with an operator below is a data line. Blank lines,
+Every other line with an operator below is a data line. --lines (numbers
+and ranges such as "120-140 395") keeps only those lines of the files. Blank lines,
 comments, declarations without an assignment, preprocessor lines, port
 connections and the `ifdef SYNTHESIS side of a file are never drawn, nor is
 a line already in the table. Each line's fault is picked, with a generator
 seeded from the seed, file and line, from the operators that apply to it.
 
 The table (tab separated: id, unit, file, line, old text, new text, test)
-only grows. run applies each row to a copy of the tree in build/mutants/ID,
+only grows. draw writes its own arguments as a comment line above the rows
+it adds, so the table says how each row was drawn. run applies each row to a copy of the tree in build/mutants/ID,
 runs its test there on a bench built for coverage, as in make coverage, and
 classifies it:
 
@@ -68,7 +70,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
-WORK = "build/mutants"
+# make passes its BUILD folder in the environment
+WORK = os.path.join(os.environ.get("BUILD") or "build", "mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 TREE = ["Makefile", "rtl", "dv", "formal", "scripts", "include"]
 MAX_WAIVERS = 2
@@ -345,8 +348,24 @@ def shuf_pick(pool, count, seed, tag, workdir):
     return result.stdout.split()
 
 
+def line_filter(text):
+    """Set of line numbers in a --lines list, or None for every line."""
+    if not text:
+        return None
+    numbers = set()
+    for item in re.split(r"[\s,]+", text.strip()):
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", item)
+        if not match:
+            raise SystemExit(f"draw: bad --lines item {item}")
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+        numbers.update(range(first, last + 1))
+    return numbers
+
+
 def draw(args):
     table = os.path.join(ROOT, args.table)
+    allowed = line_filter(args.lines)
     rows = read_table(table)
     taken = {(row["file"], int(row["line"])) for row in rows}
     files = sorted({os.path.relpath(path, ROOT)
@@ -358,6 +377,8 @@ def draw(args):
     control_pool, data_pool = [], []
     for path in files:
         for number, control in scan(path):
+            if allowed is not None and number not in allowed:
+                continue
             if (path, number) not in taken:
                 (control_pool if control else data_pool).append(f"{path}:{number}")
 
@@ -401,6 +422,11 @@ def draw(args):
     with open(table, "a", encoding="utf-8") as out:
         if write_header:
             out.write("\t".join(COLUMNS) + "\n")
+        command = f"# draw --unit {args.unit} --files '{args.files}'"
+        if args.lines:
+            command += f" --lines '{args.lines}'"
+        command += f" --count {args.count} --test {args.test} --seed {args.seed}"
+        out.write(command + "\n")
         for row in new_rows:
             out.write("\t".join(escape(row[column]) for column in COLUMNS) + "\n")
     for row in new_rows:
@@ -426,13 +452,16 @@ def copy_tree(destination):
 
 def run_tests(tree, tests, jobs, groups, timeout):
     """Run tests in a copied tree; returns {test: raw outcome or None}."""
-    # Variables given to an outer make (COVERAGE, BUILD) must not reach the copies
+    # Variables given to an outer make (COVERAGE, BUILD) must not reach the
+    # copies. make also exports its command-line variables to the environment,
+    # and a BUILD from there would send every copy to one shared folder.
     environment = {name: value for name, value in os.environ.items()
-                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES",
+                                   "BUILD", "COVERAGE", "MUTANT", "T", "ROWS")}
     environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     # Flags and C++ split as in the coverage run, so that the compiler cache
     # serves every file a mutation leaves unchanged
-    command = ["make", "--no-print-directory", "test", f"T={' '.join(tests)}", "COVERAGE=1",
+    command = ["make", "--no-print-directory", "test", f"T={' '.join(tests)}", "BUILD=build", "COVERAGE=1",
                "MUTANT=1", f"JOBS={jobs}", f"OUTPUT_GROUPS={groups}"]
     with open(os.path.join(tree, "run.log"), "w", encoding="utf-8") as log:
         process = subprocess.Popen(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT,
@@ -636,6 +665,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="append rows to the table")
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--files", required=True, help="glob patterns, space separated")
+    draw_parser.add_argument("--lines", help="line numbers and ranges, such as \"120-140 395\"")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", type=int, required=True)
