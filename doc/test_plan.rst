@@ -54,6 +54,23 @@ hit of a one-sample run showed up as a periodic start with three samples).
 The cover modules therefore register the event and its values at the rising
 edge and call ``sample()`` at the falling edge.
 
+The same version reads the module variables of one instance for every
+instance of a covergroup whose coverpoints name them, so a tile counted one
+channel's (or one port's) values once for every channel. Every covergroup
+therefore takes its values as arguments of ``sample()`` (``covergroup
+cg_hit_samples with function sample (logic [1:0] count)``), and each
+instance counts its own. The test ``cover_instances`` checks this. It drives
+two instances of each chip-level cover module (channel, packet and
+transmitter) with values from disjoint halves of every coverpoint, reads
+the covergroup counts back from the coverage data after the run and
+compares every bin of ``cg_readout_source``, ``cg_hit_samples``,
+``cg_packet_type``, ``cg_error_class``, ``cg_sample_index`` and
+``cg_port_mode`` with the counts of its stimulus. With the covergroups
+that read module variables, 47 of its 57 bins were miscounted. Its bench is
+built with ``--coverage-user`` in every run, and its data is left out of
+``make coverage`` (``TEST_cover_instances_NOCOVER``), because its counts
+come from a made-up stimulus.
+
 Plan
 ----
 
@@ -194,6 +211,33 @@ whether a point was reached and by which tests.
      - ``c_fine_phase_stopped_high``, ``c_fine_phase_stopped_low``,
        ``c_fine_phase_never_started``
      - ``tile_fine_stopped_phase``
+   * - delta-coded pairs in both formats
+     - ``cg_pair_format.format``: ticks, quarter ticks (a pair packet
+       leaving the packet builder)
+     - ``builder_design_pairs`` and the ``builder_*`` tests
+   * - a pair whose entry B is the next sample of entry A's hit, and a pair
+       with a delta of 127
+     - ``c_pair_next_sample``, ``c_pair_delta_127``
+     - ``builder_design_pairs``
+   * - a single hit packet where a pair would form but for the bound of
+       15 pairs, and an untagged hit kept single by the sample-index rule
+     - ``c_single_pair_bound``, ``c_single_sample_rule``
+     - ``builder_design_pairs``
+   * - the reference cut by each cause
+     - ``cg_reference_cut.cause``: drop run, time marker, sync marker, the
+       builder's ``reference_cut`` input (a cut counts only while a
+       reference exists)
+     - ``builder_design_limit`` (drop runs), ``builder_design_pairs``
+   * - a loss marker of each class, a loss added to an unread marker, and a
+       pending loss written as a marker
+     - ``cg_loss_marker.class_code``: PACKET_CRC, PACKET_ABORT, HOP_KILL,
+       FIFO_OVERFLOW, CODE, LOCK_LOST; ``c_loss_marker_coalesced``,
+       ``c_loss_marker_pending``
+     - ``router_design_marker_crc``, ``router_design_marker_abort``,
+       ``router_design_marker_hop_kill``, ``router_design_marker_full``,
+       ``router_design_marker_sop_lost``, ``router_design_marker_lock``,
+       ``router_design_marker_reset``, ``router_design_marker_coalesce``,
+       ``router_design_marker_random``
 
 The route points are taken when the upstream port changes. A change by a
 ``ROUTE`` write or by failover is *in flight* when the old port's
