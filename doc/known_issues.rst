@@ -11,17 +11,10 @@ test reaches.
 
    * - item
      - reason
-   * - Delta-coded stamps, two upstream links, waveform sampling and
-       triplicated configuration are not built.
-     - They are later work, and fine time is the only part of it in this
-       tree.
-   * - The channel array laid out at 8 channels with the phase clocks misses
-       hold by 0.006 ns at the fast corner (``make pnr-unit
-       PNR_UNIT=nbk_channel_array``).
-     - Its flops drive ``fine_event``, ``run_saturated_event`` and
-       ``m_head_data`` straight to the unit's ports. The hold repair margin
-       of this unit has been raised to 0.35 ns, as for the merge, but the unit
-       has not been laid out again with it.
+   * - Two upstream links, waveform sampling and triplicated configuration
+       are not built.
+     - They are later work. Fine time and delta-coded stamps are the parts
+       of it in this tree.
    * - CI on an 8-core machine took 2,472 s (41.2 minutes) against a target
        of 30 minutes (``.ci/run``).
      - It was measured only beside two layout runs of three and four threads.
@@ -63,9 +56,11 @@ test reaches.
      - Timing is taken with ideal clocks, and the whole chip has not been
        laid out.
    * - ``make gl-sim`` runs one hit without and one with fine time
-       (*q* = 2) on the 8-channel netlist with zero delays. Triggers, probes,
-       failover, forwarding, multi-sample hits, the other values of *q* and
-       the code-density counters are not run at gate level, and no timing is
+       (*q* = 2), then eight close hits with delta coding on (*q* of 0 to 3,
+       pairs in quarter ticks), on the 8-channel netlist with zero delays.
+       Triggers, probes, failover, forwarding, multi-sample hits, the
+       code-density counters, pairs in ticks, reference cuts, the bound of
+       15 pairs and loss markers are not run at gate level, and no timing is
        checked there.
      - These are tested on the RTL only. The netlist is simulated with
        ``-gno-specify``.
@@ -386,12 +381,6 @@ test reaches.
        channel FIFOs at the sync load. That was not measured.
      - It relies on ``HORIZON`` 2000 against a load at most about 1,300
        cycles after the deepest chip's edges.
-   * - The fine-time mutant row of the merge breaks the epoch test beside the
-       fine-time compare rather than the fine time alone, and the timing
-       unit's and the matcher's fine-time lines have no row.
-     - The fine-time rows cover the sampler, the channel's entry fine time,
-       the merge compare, the code-density sum and the packet builder's
-       tagged layout.
    * - The channel bench uses ``HORIZON`` under 8 only without injections.
      - The specification gives no lower limit for ``HORIZON``, below which
        an injection cannot meet its deadline.
@@ -419,15 +408,25 @@ test reaches.
        makes.
      - Only a packet with hop count 0 counts, because every packet a chip
        forwards has had its hop count raised (test plan, Cover points).
-   * - The covergroups ``cg_hit_samples`` and ``cg_readout_source`` read
-       channel 0's cover module, and ``cg_packet_type``, ``cg_error_class``,
-       ``cg_sample_index`` and ``cg_port_mode`` one port's, in every chip
-       bench, so their bins were not measured as intended.
-     - In Verilator 5.052 a covergroup that reads its module's variables
-       reads those of one instance for every instance. The fine-time
-       covergroups pass their values as arguments of ``sample()``, and the
-       older ones have not been changed, because that needs a full coverage
-       run to check.
+   * - That each instance of a covergroup counts its own values is checked
+       only by ``cover_instances``, through bins that the two instances
+       reach from disjoint values.
+     - In Verilator 5.052 ``get_inst_coverage()`` does not compile, and the
+       coverage file sums a covergroup's bins over its instances.
+   * - In the cycle in which a reply arrives at the packet builder, nothing
+       leaves the builder, even with an error report or an event due.
+     - The specification gives no cycle for replies, so the builder bench
+       requires only that a reply taken earlier leaves first.
+   * - Loss markers are not tested at the router unit with a failover, a
+       lock loss on the upstream port at a failover, losses before any
+       upstream port is chosen, a ``CHIP_ID`` write while a marker waits, or
+       ``MODE.delta`` written at random.
+     - The router bench's loss tests keep the upstream port fixed or change
+       it by a ``ROUTE`` write, and set ``MODE.delta`` at the start or turn
+       it off once.
+   * - Mutant row M059 is waived as equivalent.
+     - Its line writes ``HOP_ZERO``, which is 0, into a field of the pair
+       header that the line above has already cleared.
    * - Replies are matched by chip and register address, so a stray reply that
        arrives while a command for the same chip and register is open is
        taken as its reply and the failure names the other one.
