@@ -11,6 +11,7 @@ module router_once_formal (
     input logic [  3:0] rx_pkt_abort,
     input logic [  3:0] rx_locked,
     input logic [  3:0] rx_sop_lost,
+    input logic         mode_delta,
     input logic [  3:0] tx_ready,
     input logic         local_valid,
     input logic [ 63:0] local_data,
@@ -36,8 +37,14 @@ module router_once_formal (
   localparam int WEIGHT_MAX = 2;
 
   // The far end may start SLACK packets after it sees XOFF, the slots the
-  // FIFO keeps above the XOFF level
+  // FIFO keeps above the XOFF level. With loss markers (DELTA) it starts one
+  // fewer, the round trip the FIFO is sized for, and the last slot is kept
+  // for a marker.
+`ifdef DELTA
+  localparam int SLACK = NBK_DATA_FIFO_PACKETS - NBK_XOFF_LEVEL - 1;
+`else
   localparam int SLACK = NBK_DATA_FIFO_PACKETS - NBK_XOFF_LEVEL;
+`endif
 
   // Tracked packets carry chip ID TAG_BASE + source in the chip field and a
   // sequence number per source in the low body bits. The chip's own ID is
@@ -60,6 +67,10 @@ module router_once_formal (
     assume (hop_limit != 5'd0);
     for (int q = 0; q < PORTS; q++) assume (weight[q*8+:8] <= 8'(WEIGHT_MAX));
   end
+
+`ifndef DELTA
+  always_comb assume (!mode_delta);
+`endif
 
   // Reset in the first cycle only
   logic initialized = 1'b0;
@@ -104,7 +115,7 @@ module router_once_formal (
       .rx_locked          (rx_locked),
       .port_rst           (4'b0000),
       .rx_sop_lost        (rx_sop_lost),
-      .mode_delta         (1'b0),
+      .mode_delta         (mode_delta),
       .m_tx_valid         (tx_valid),
       .m_tx_ready         (tx_ready),
       .m_tx_pending       (),
@@ -155,6 +166,7 @@ module router_once_formal (
 
   // Receivers
   logic [PORTS-1:0] in_packet;
+  logic [PORTS-1:0] marker_drop_reg;
   logic [      2:0] late_starts[PORTS];
 
   genvar p;
@@ -165,9 +177,20 @@ module router_once_formal (
       wire        is_command = (kind == NBK_KIND_CTRL) &&
           (packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_COMMAND);
       wire is_upstream = upstream_valid && (upstream_port == p);
-      wire counted = rx_pkt_valid[p] && rx_pkt_crc_ok[p] && !is_upstream;
+`ifdef DELTA
+      // A packet without a data FIFO reservation that ends as a pending loss
+      // is written is dropped, and its loss goes into that marker
+      wire reserved = dut.g_port[p].u_port.reserve_reg == 2'd1;
+      wire marker_drop = rx_pkt_valid[p] && rx_pkt_crc_ok[p] && !is_upstream && !reserved &&
+          dut.g_port[p].u_port.marker_write;
+`else
+      wire marker_drop = 1'b0;
+`endif
+      wire counted = rx_pkt_valid[p] && rx_pkt_crc_ok[p] && !is_upstream && !marker_drop;
 
       logic in_packet_reg;
+      logic lock_lost_reg;
+      logic locked_seen_reg;
       logic [2:0] late_starts_reg;
 
       always_ff @(posedge clk) begin
@@ -175,10 +198,16 @@ module router_once_formal (
           in_packet_reg   <= 1'b0;
           late_starts_reg <= 3'd0;
           sent_reg[p]     <= '0;
+          marker_drop_reg[p] <= 1'b0;
+          lock_lost_reg      <= 1'b0;
+          locked_seen_reg    <= 1'b0;
         end else begin
           in_packet_reg   <= rx_sop_valid[p] || (in_packet_reg && !rx_pkt_valid[p] && !rx_pkt_abort[p]);
-          late_starts_reg <= !fc_xoff[p] ? 3'd0 : late_starts_reg + {2'b0, rx_sop_valid[p]};
+          late_starts_reg <= !fc_xoff[p] ? 3'd0 : late_starts_reg + {2'b0, rx_sop_valid[p] || rx_sop_lost[p]};
           if (counted) sent_reg[p] <= sent_reg[p] + 1'b1;
+          marker_drop_reg[p] <= marker_drop;
+          lock_lost_reg      <= lock_lost_reg || (locked_seen_reg && !rx_locked[p]);
+          locked_seen_reg    <= locked_seen_reg || rx_locked[p];
         end
       end
 
@@ -201,9 +230,24 @@ module router_once_formal (
         if (!in_packet_reg) begin
           assume (!rx_pkt_valid[p] && !rx_pkt_abort[p]);
         end
-        if (fc_xoff[p] && rx_sop_valid[p]) begin
+        if (fc_xoff[p] && (rx_sop_valid[p] || rx_sop_lost[p])) begin
           assume (late_starts_reg < SLACK);
         end
+
+        // A lost start-of-packet is a packet start seen as a data character
+        // outside a packet
+        if (rx_sop_lost[p]) assume (!in_packet_reg && !rx_sop_valid[p]);
+
+`ifdef DELTA
+        // Locking again takes far longer than the bounded run, so a receiver
+        // that has lost lock stays unlocked
+        if (lock_lost_reg) assume (!rx_locked[p]);
+
+        // An unlocked receiver decodes nothing, and its open packet is cut
+        if (locked_seen_reg && !rx_locked[p]) begin
+          assume (!rx_sop_valid[p] && !rx_pkt_valid[p] && !rx_sop_lost[p]);
+        end
+`endif
         if (rx_pkt_valid[p]) begin
           assume (!is_command);
           assume (packet[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] < hop_limit);
@@ -258,7 +302,7 @@ module router_once_formal (
   // a cycle, and a tracked packet is the next one of its source and was sent
   always_comb begin
     if (!rst) begin
-      assert (fifo_overflow_event == 4'b0000);
+      assert ((fifo_overflow_event & ~marker_drop_reg) == 4'b0000);
       assert ((tracked & (tracked - 4'd1)) == 4'b0000);
       for (int q = 0; q < PORTS; q++) begin
         if (tracked[q]) begin
@@ -425,7 +469,11 @@ module router_once_formal (
 
   always_comb begin
     if (!rst) begin
+`ifdef DELTA
+      cover (tx_valid[upstream_port] && tx_data[upstream_port*64+NBK_ERR_IN_STREAM] && mode_delta);
+`else
       cover (waiting[1] == SEQ_W'(DEPTH));
+`endif
       cover (fc_xoff[1]);
       cover (xon_again[1]);
       cover (upstream_change && !failover_event);
