@@ -1703,9 +1703,19 @@ follows:
   ``FIFO_OVERFLOW``), and its loss adds to the marker written in that cycle.
 * Losses of one port in one cycle go into one marker, whose class is that of
   any one of them.
+* A loss without its own slot is written at the earliest in the cycle after
+  it, and after a packet that is stored into its own reservation in the same
+  cycle. A receiver loses lock in the first cycle in which it is not
+  locked.
+* While a port is the upstream port it records no loss, and a loss pending
+  there is discarded, as with ``MODE.delta`` = 0. A soft link reset that
+  starts then, or while ``MODE.delta`` = 0, records nothing.
+* A marker carries the ``CHIP_ID`` in force in the cycle it is written or
+  last counted into.
 
 A marker therefore never overflows a FIFO and never changes its place in the
-stream, and the XOFF budget holds. Markers are not rate-limited, do not pass
+stream, and the XOFF budget holds as long as a receiver takes longer to lock
+again than one round trip of the link. Markers are not rate-limited, do not pass
 the error-report limiter and are not counted in their class's reports. The
 port's counters (``CRC_ERR``, ``ABORT``, ``FIFO_OVERFLOW`` and the rest)
 count every event as without delta coding. Markers take data FIFO slots, so
