@@ -379,6 +379,38 @@ six cycles and the data FIFOs are not served until the local source has sent a
 reply, so the release reply leads on the new port. The one exception is a
 local packet already waiting in the slot at a failover, which leaves first.
 
+Loss markers
+~~~~~~~~~~~~
+
+With ``MODE.delta`` on, each port that is not upstream turns every packet
+it loses into a loss marker in its own data FIFO. All of it lives in the
+port. It keeps a pending loss (class and count), a flag that says the
+newest FIFO entry is a marker not yet read, with that marker's class and
+count, and one marker builder with its CRC-8. The receiver's events of a
+cycle (bad CRC, abort, hop kill, overflow, lost start-of-packet, lock loss)
+are added up, and the sum goes to one of three places: into the newest
+marker while it is stored and not read in this cycle, into the lost
+packet's own reserved slot, or into the pending loss. The pending loss is
+written as soon as the cycle starts with a free slot.
+
+Adding to a stored marker needs a FIFO that can rewrite its newest entry,
+so the port's data FIFO is ``nbk_router_data_fifo``, a flop FIFO like
+``nbk_fifo`` with a second write path (*amend*) into the entry written
+last. The marker's count and CRC are recomputed in the cycle of the loss
+and written over the old entry. Every decision starts from flops (the
+pending flag, the occupancy, the newest-marker flag) and the registered
+receiver outputs, except the FIFO read, which comes from the transmitter's
+ready through the arbiter. That read takes part in the choice between
+amending the newest marker and writing a new one, which is the longest new
+path.
+
+A marker takes the slot its packet reserved, or a slot that is free at the
+start of a cycle, so markers never push the FIFO past the level at which
+XOFF was sent. The one case that breaks this is a receiver that loses lock
+twice within a round trip of the link, with a relock in between, because
+the second lock loss takes the spare slot that a late start of the far end
+needs.
+
 Failover
 ~~~~~~~~
 

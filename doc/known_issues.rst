@@ -424,6 +424,21 @@ test reaches.
      - The router bench's loss tests keep the upstream port fixed or change
        it by a ``ROUTE`` write, and set ``MODE.delta`` at the start or turn
        it off once.
+   * - A receiver that loses lock twice within one round trip of the link,
+       with a relock in between, can overflow its port's data FIFO while
+       ``MODE.delta`` is on.
+     - The second lock loss writes a marker into the spare slot that a late
+       start of the far end needs. A bounded proof showed it with the lock
+       input free (``router_once_delta`` therefore allows no relock).
+   * - The router proof of exactly-once delivery (``router_once``) keeps
+       ``MODE.delta`` at 0, and ``router_once_delta`` with it free is bounded
+       at depth 12 with one late start after XOFF and no relock.
+     - With ``MODE.delta`` free and the original environment, bmc fails at
+       step 6, where a marker takes the slot of a packet that reserved a
+       command slot while its port was upstream.
+   * - ``router_link`` and the router property bench keep ``MODE.delta`` at
+       0.
+     - Their flush-marker and property checks assume release behaviour.
    * - Mutant row M059 is waived as equivalent.
      - Its line writes ``HOP_ZERO``, which is 0, into a field of the pair
        header that the line above has already cleared.
