@@ -36,6 +36,8 @@ typedef struct {
   longint when;      // cycle of the discriminator edge, or of the event
   bit may_be_lost;
   int trig;          // full ID of the trigger a is_tagged hit counts for
+  int format;        // format of the hit packet it came in, 0 for a single packet
+  int entry;         // 1 or 2 for entry A or B of a pair, else 0
 } record_t;
 
 // One packet of a chip's own on its upstream line, with the arrival edge of
@@ -80,7 +82,7 @@ function automatic logic [31:0] reg_mask(logic [7:0] addr);
   if (addr >= NBK_REG_TRIM_BASE && addr < NBK_REG_TRIM_BASE + 8) return 32'hFFFF_FFFF;
   case (addr)
     NBK_REG_CHIP_ID: return 32'h7F;
-    NBK_REG_MODE: return 32'h7F;
+    NBK_REG_MODE: return 32'h17F;
     NBK_REG_ROUTE: return 32'h10F;
     NBK_REG_COMMAND_MASK, NBK_REG_CMD_ENABLE: return 32'hF;
     NBK_REG_PORT_MODE: return 32'hFF;
@@ -202,6 +204,32 @@ class nbk_tile_model;
   int unknown_source = 0;
   int lost [MAX_CHIPS];     // records allowed to be lost and missing at the last compare
 
+  // Controller's pair decoding, per chip: the last record decoded, whether a
+  // loss (rather than the chip's own stream) took it away, and the pairs
+  // since the last single hit packet while that count is known
+  bit ref_valid [MAX_CHIPS];
+  bit ref_lost [MAX_CHIPS];
+  logic [23:0] ref_stamp [MAX_CHIPS];
+  int ref_q [MAX_CHIPS];
+  int ref_channel [MAX_CHIPS];
+  int ref_index [MAX_CHIPS];
+  bit ref_tagged [MAX_CHIPS];
+  int pair_run [MAX_CHIPS];
+  bit pair_run_known [MAX_CHIPS];
+  bit delta_written [MAX_CHIPS];
+
+  // Tree as the controller knows it, kept up to date by the bench
+  int parent_of [MAX_CHIPS];
+  int parent_port_of [MAX_CHIPS];
+
+  // Pair statistics and loss markers of the current window
+  int pairs_seen [MAX_CHIPS][3];
+  int singles_seen [MAX_CHIPS];
+  int longest_pair_run [MAX_CHIPS];
+  int discarded [MAX_CHIPS];
+  record_t seen_loss [MAX_CHIPS][$];
+  int reference_clears = 0;
+
   // Hit buffer: overflow is predicted only where a test switches it on, with
   // buffer_slack cycles of other packets allowed ahead of a record's departure
   bit buffer_checked = 0;
@@ -214,6 +242,8 @@ class nbk_tile_model;
     sync_guard = 3000;
     for (int k = 0; k < chips; k++) begin
       depth[k] = 0;
+      parent_of[k] = -1;
+      parent_port_of[k] = 0;
       reset_chip(k, 0);
     end
     window_first_sync = 0;
@@ -237,6 +267,10 @@ class nbk_tile_model;
     trig_late[k] = 0;
     trig_busy[k] = 0;
     trig_missed[k] = 0;
+    delta_written[k] = 0;
+    clear_reference(k, 0);
+    pair_run[k] = 0;
+    pair_run_known[k] = 1;
   endfunction
 
   function void clear_channel_counters(int k);
@@ -272,8 +306,10 @@ class nbk_tile_model;
     if (reg_access(addr) == REG_RW) regs[k][addr] = data & reg_mask(addr);
     if (addr == NBK_REG_CHIP_ID) chip_id[k] = data[6:0];
     if (addr == NBK_REG_ACTION && data[4]) clear_channel_counters(k);
-    if (addr == NBK_REG_MODE)
+    if (addr == NBK_REG_MODE) begin
       mode_changes[k].push_back('{from: now_edge(), to: now_edge(), value: regs[k][addr]});
+      if (data[NBK_MODE_DELTA]) delta_written[k] = 1;
+    end
     if (addr == NBK_REG_PERIOD)
       period_changes[k].push_back('{from: now_edge(), to: now_edge(), value: regs[k][addr]});
   endfunction
@@ -288,6 +324,7 @@ class nbk_tile_model;
   function void note_mode(int k, logic [31:0] data, longint from, longint to);
     regs[k][NBK_REG_MODE] = data & reg_mask(NBK_REG_MODE);
     mode_changes[k].push_back('{from: from, to: to, value: regs[k][NBK_REG_MODE]});
+    if (data[NBK_MODE_DELTA]) delta_written[k] = 1;
   endfunction
 
   // MODE in cycle `when`; ambiguous while a write of other sources may be executing
@@ -433,7 +470,12 @@ class nbk_tile_model;
       discs[k].delete();
       seen[k].delete();
       seen_errors[k].delete();
+      seen_loss[k].delete();
       conversions[k].delete();
+      foreach (pairs_seen[k][f]) pairs_seen[k][f] = 0;
+      singles_seen[k] = 0;
+      longest_pair_run[k] = 0;
+      discarded[k] = 0;
       loss_from[k] = -1;
       loss_to[k] = -1;
       flagged_summaries[k] = 0;
@@ -1693,10 +1735,177 @@ class nbk_tile_model;
   // Scoreboard
   // -------------------------------------------------------------------
 
+  // -------------------------------------------------------------------
+  // Controller's decoding of hit packets
+  // -------------------------------------------------------------------
+
+  // The chip's own markers and drop runs leave its count of pairs as it is;
+  // after a loss the count is not known until the next single hit packet
+  function void clear_reference(int k, bit by_loss);
+    ref_valid[k] = 0;
+    ref_lost[k] = by_loss;
+    if (by_loss) pair_run_known[k] = 0;
+  endfunction
+
+  // Chip j's packets reach chip r through r's port p
+  function bit is_behind(int j, int r, int p);
+    int c = j;
+    for (int steps = 0; c >= 0 && c < num_chips && steps < num_chips; steps++) begin
+      if (parent_of[c] == r) return parent_port_of[c] == p;
+      c = parent_of[c];
+    end
+    return 0;
+  endfunction
+
+  function void clear_behind(int r, int p, string why);
+    for (int j = 0; j < num_chips; j++)
+      if (is_behind(j, r, p)) clear_reference(j, 1);
+    reference_clears++;
+    $display("[%0t] controller: references behind chip %0d port %0d cleared (%s)", $time, r, p, why);
+  endfunction
+
+  // The release of a chip held after failover: the chip and every chip below it
+  function void clear_after_failover(int c);
+    for (int j = 0; j < num_chips; j++) begin
+      automatic int up = j;
+      for (int steps = 0; up >= 0 && up < num_chips && steps <= num_chips; steps++) begin
+        if (up == c) begin
+          clear_reference(j, 1);
+          break;
+        end
+        up = parent_of[up];
+      end
+    end
+    reference_clears++;
+    $display("[%0t] controller: references of chip %0d and below cleared at its release", $time, c);
+  endfunction
+
+  // A packet the controller's own receiver dropped
+  function void receiver_drop();
+    for (int j = 0; j < num_chips; j++) clear_reference(j, 1);
+    reference_clears++;
+    $display("[%0t] controller: every reference cleared by a packet lost at the controller", $time);
+  endfunction
+
+  function bit is_loss_marker(rx_packet_t p);
+    return p.kind == NBK_KIND_CTRL && p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR &&
+           p.bits[NBK_ERR_IN_STREAM];
+  endfunction
+
+  // One entry of a pair as the single hit packet that would carry it
+  function record_t pair_entry(rx_packet_t p, int entry, int channel, logic [7:0] code,
+                               logic [25:0] t, bit quarter, int sample);
+    record_t r;
+    logic [63:0] b = '0;
+    b[NBK_PKT_HOP_HI:NBK_PKT_CHIP_LO] = p.bits[NBK_PKT_HOP_HI:NBK_PKT_CHIP_LO];
+    b[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = 6'(channel);
+    b[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = quarter ? t[25:2] : t[23:0];
+    b[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = code;
+    b[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO] = 2'(sample);
+    if (quarter) b[NBK_HIT_FINE_HI:NBK_HIT_FINE_LO] = t[1:0];
+    r.kind = NBK_KIND_HIT;
+    r.bits = seal_packet(NBK_KIND_HIT, b);
+    r.epoch = 0;
+    r.when = p.when;
+    r.may_be_lost = 0;
+    r.trig = -1;
+    r.format = int'(p.bits[NBK_HIT_FORMAT_HI:NBK_HIT_FORMAT_LO]);
+    r.entry = entry;
+    return r;
+  endfunction
+
+  // A single hit packet sets the reference; a pair is decoded against it
+  function void decode_hit(int k, rx_packet_t p);
+    record_t r;
+    int format = (p.kind == NBK_KIND_HIT) ? int'(p.bits[NBK_HIT_FORMAT_HI:NBK_HIT_FORMAT_LO]) : 0;
+    if (format == 0) begin
+      r.kind = p.kind;
+      r.bits = p.bits;
+      r.epoch = 0;
+      r.when = p.when;
+      r.may_be_lost = 0;
+      r.trig = -1;
+      r.format = 0;
+      r.entry = 0;
+      seen[k].push_back(r);
+      singles_seen[k]++;
+      ref_valid[k] = 1;
+      ref_lost[k] = 0;
+      ref_stamp[k] = p.bits[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO];
+      ref_channel[k] = int'(p.bits[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO]);
+      ref_index[k] = int'(p.bits[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO]);
+      ref_tagged[k] = p.kind == NBK_KIND_TAG;
+      ref_q[k] = (p.kind == NBK_KIND_TAG) ? int'(p.bits[NBK_HIT_TAG_FINE_HI:NBK_HIT_TAG_FINE_LO]) :
+                                            int'(p.bits[NBK_HIT_FINE_HI:NBK_HIT_FINE_LO]);
+      pair_run[k] = 0;
+      pair_run_known[k] = 1;
+      return;
+    end
+    if (format == 3) begin
+      fail($sformatf("chip %0d hit packet of format 3: %s", k, packet_str(p.kind, p.bits)));
+      return;
+    end
+
+    pairs_seen[k][format]++;
+    check(delta_written[k],
+          $sformatf("chip %0d pair packet while MODE.delta was never set: %s", k,
+                    packet_str(p.kind, p.bits)));
+    if (pair_run_known[k]) begin
+      pair_run[k]++;
+      if (pair_run[k] > longest_pair_run[k]) longest_pair_run[k] = pair_run[k];
+      check(pair_run[k] <= NBK_PAIR_LIMIT,
+            $sformatf("chip %0d pair packet %0d since its last single hit packet: %s", k,
+                      pair_run[k], packet_str(p.kind, p.bits)));
+    end
+    if (!ref_valid[k]) begin
+      if (ref_lost[k]) begin
+        discarded[k] += 2;
+        $display("[%0t] controller: chip %0d pair discarded, no reference after a loss: %s", $time,
+                 k, packet_str(p.kind, p.bits));
+      end else begin
+        fail($sformatf("chip %0d pair packet with no reference (after its own marker, drop run or reset, or first): %s",
+                       k, packet_str(p.kind, p.bits)));
+      end
+      return;
+    end
+
+    begin
+      automatic bit quarter = format == NBK_FORMAT_PAIR_QUARTERS;
+      automatic int delta_a = int'(p.bits[NBK_PAIR_DELTA_A_HI:NBK_PAIR_DELTA_A_LO]);
+      automatic int delta_b = int'(p.bits[NBK_PAIR_DELTA_B_HI:NBK_PAIR_DELTA_B_LO]);
+      automatic int channel_a = int'(p.bits[NBK_PAIR_CHANNEL_A_HI:NBK_PAIR_CHANNEL_A_LO]);
+      automatic int channel_b = int'(p.bits[NBK_PAIR_CHANNEL_B_HI:NBK_PAIR_CHANNEL_B_LO]);
+      automatic logic [25:0] base = quarter ? {ref_stamp[k], 2'(ref_q[k])} : {2'b0, ref_stamp[k]};
+      // A tagged fine-time reference holds q where the index would be
+      automatic int base_index = (ref_tagged[k] && quarter) ? 0 : ref_index[k];
+      automatic logic [25:0] time_a = base + 26'(delta_a);
+      automatic logic [25:0] time_b = time_a + 26'(delta_b);
+      automatic int index_a = (channel_a == ref_channel[k] && delta_a == 0) ? base_index + 1 : 0;
+      automatic int index_b = (channel_b == channel_a && delta_b == 0) ? index_a + 1 : 0;
+      if (!quarter) begin
+        time_a[25:24] = 2'b0;
+        time_b[25:24] = 2'b0;
+      end
+      check(index_a <= 3 && index_b <= 3,
+            $sformatf("chip %0d pair read as sample %0d and %0d, past the fourth: %s", k, index_a,
+                      index_b, packet_str(p.kind, p.bits)));
+      seen[k].push_back(pair_entry(p, 1, channel_a, p.bits[NBK_PAIR_CODE_A_HI:NBK_PAIR_CODE_A_LO],
+                                   time_a, quarter, index_a & 3));
+      seen[k].push_back(pair_entry(p, 2, channel_b, p.bits[NBK_PAIR_CODE_B_HI:NBK_PAIR_CODE_B_LO],
+                                   time_b, quarter, index_b & 3));
+      ref_stamp[k] = quarter ? time_b[25:2] : time_b[23:0];
+      ref_q[k] = quarter ? int'(time_b[1:0]) : 0;
+      ref_channel[k] = channel_b;
+      ref_index[k] = index_b;
+      ref_tagged[k] = 0;
+    end
+  endfunction
+
   function void observe(rx_packet_t p);
     int k;
     record_t r;
     if (!p.crc_ok) begin
+      receiver_drop();
       fail($sformatf("controller received a packet with a bad CRC: %s", packet_str(p.kind, p.bits)));
       return;
     end
@@ -1714,14 +1923,35 @@ class nbk_tile_model;
       fail($sformatf("packet from unknown chip ID: %s", packet_str(p.kind, p.bits)));
       return;
     end
+    if (p.kind != NBK_KIND_CTRL) begin
+      decode_hit(k, p);
+      return;
+    end
     r.kind = p.kind;
     r.bits = p.bits;
     r.epoch = 0;
     r.when = p.when;
     r.may_be_lost = 0;
     r.trig = -1;
-    if (p.kind == NBK_KIND_CTRL && p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR)
-      seen_errors[k].push_back(r);
+    r.format = 0;
+    r.entry = 0;
+    if (is_loss_marker(p)) begin
+      automatic int port = int'(p.bits[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]);
+      seen_loss[k].push_back(r);
+      check(p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO] == 5'(depth[k]),
+            $sformatf("chip %0d loss marker with hop count %0d, expected %0d: %s", k,
+                      p.bits[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO], depth[k], packet_str(p.kind, p.bits)));
+      check(port < 4 && p.bits[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO] != 0,
+            $sformatf("chip %0d loss marker with source %0d and count %0d: %s", k, port,
+                      p.bits[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO], packet_str(p.kind, p.bits)));
+      if (port < 4) clear_behind(k, port, "loss marker");
+      return;
+    end
+    case (p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO])
+      NBK_SUB_TIME_MARKER, NBK_SUB_SYNC_MARKER, NBK_SUB_DROP_RUN: clear_reference(k, 0);
+      default: ;
+    endcase
+    if (p.bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_ERROR) seen_errors[k].push_back(r);
     else seen[k].push_back(r);
   endfunction
 
@@ -2032,6 +2262,10 @@ class nbk_tile_model;
         if (!fine_known)
           fail($sformatf("%s: chip %0d format of epoch %0d not known to the model: %s", what, k,
                          epoch, packet_str(r.kind, r.bits)));
+        if (r.format != 0)
+          check((r.format == NBK_FORMAT_PAIR_QUARTERS) == fine,
+                $sformatf("%s: chip %0d pair of format %0d in an epoch %s fine time: %s", what, k,
+                          r.format, fine ? "with" : "without", packet_str(r.kind, r.bits)));
         if (fine)
           check(r.kind == NBK_KIND_TAG || r.bits[NBK_HIT_FINE_LO-1:NBK_HIT_TRIG_LO] == '0,
                 $sformatf("%s: chip %0d untagged fine-time hit with bits [9:8] set: %s", what, k,
@@ -2101,6 +2335,10 @@ class nbk_tile_model;
                      packet_str(summaries[j].kind, summaries[j].bits)));
     $display("%s: chip %0d matched %0d of %0d records, %0d markers, %0d error reports", what,
              k, checked, seen[k].size(), marker_index, seen_errors[k].size());
+    if (delta_written[k] || seen_loss[k].size() > 0)
+      $display("%s: chip %0d %0d single hit packets, %0d pairs in ticks, %0d in quarter ticks, longest run %0d, %0d records discarded, %0d loss markers",
+               what, k, singles_seen[k], pairs_seen[k][1], pairs_seen[k][2], longest_pair_run[k],
+               discarded[k], seen_loss[k].size());
     foreach (seen_errors[k][i])
       $display("%s: chip %0d error report class %0d source %0d count %0d", what, k,
                seen_errors[k][i].bits[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO],

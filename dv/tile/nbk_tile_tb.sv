@@ -308,9 +308,24 @@ module nbk_tile_tb #(
     end
   end
 
+  // The controller's decoding follows the tree and its own receiver's losses
+  int ctl_aborts_seen = 0;
+
+  function automatic void share_tree();
+    for (int k = 0; k < CHIPS; k++) begin
+      model.parent_of[k] = parent[k];
+      model.parent_port_of[k] = parent_port[k];
+    end
+  endfunction
+
   initial begin
     forever begin
       @(posedge clk);
+      if (model != null && u_ctl.aborts != ctl_aborts_seen) begin
+        ctl_aborts_seen = u_ctl.aborts;
+        model.receiver_drop();
+      end
+      if (model != null && u_ctl.rx_q.size() > 0) share_tree();
       while (u_ctl.rx_q.size() > 0) begin
         automatic rx_packet_t p = u_ctl.rx_q.pop_front();
         if (p.crc_ok && p.kind == NBK_KIND_CTRL &&
@@ -1038,6 +1053,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_overflow.svh"
   `include "nbk_tile_markers.svh"
   `include "nbk_tile_fine.svh"
+  `include "nbk_tile_delta.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1122,6 +1138,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_overflow_")) run_overflow_test(test_name);
         else if (has_prefix(test_name, "tile_markers_")) run_markers_test(test_name);
         else if (has_prefix(test_name, "tile_fine_")) run_fine_test(test_name);
+        else if (has_prefix(test_name, "tile_delta_")) run_delta_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();

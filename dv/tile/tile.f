@@ -14,6 +14,7 @@
 +incdir+dv/tile_overflow
 +incdir+dv/tile_markers
 +incdir+dv/tile_fine
++incdir+dv/tile_delta
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv

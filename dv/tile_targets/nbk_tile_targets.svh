@@ -253,6 +253,8 @@ task automatic test_throughput();
   bit reported [CHIPS];
   int drained [$];
   logic [31:0] mode_triggered = 32'(NBK_READOUT_TRIGGERED) | 32'h4;
+  int delta = 0;
+  int hit_records = 0;
   int reported_count = 0;
   int paced_pairs = 0;
   int tail_hits = 0;
@@ -261,10 +263,15 @@ task automatic test_throughput();
   void'($value$plusargs("step=%d", step));
   void'($value$plusargs("run_room=%d", run_room));
   void'($value$plusargs("window_bits=%d", window_bits));
+  void'($value$plusargs("delta=%d", delta));
   bring_up();
   drained = '{ROOT, bfs_order[bfs_order.size() - 1]};
   set_subtree_weights();
   configure_all(NBK_REG_RUN_ROOM, 32'(run_room));
+  if (delta != 0) begin
+    mode_triggered |= 32'h100;
+    configure_all(NBK_REG_MODE, 32'h104);
+  end
   model.start_window();
   watch_upstream_lines();
   sync_tile();
@@ -303,8 +310,11 @@ task automatic test_throughput();
   feeding = 0;
   wait_cycles(NBK_CLOCKS_PER_PACKET + 100);
   for (int k = 0; k < CHIPS; k++) begin
+    // Entry B of a pair came in the packet of its entry A
     for (int i = 0; i < model.seen[k].size(); i++)
       if (model.seen[k][i].when >= window_start && model.seen[k][i].when < window_end) begin
+        if (model.seen[k][i].kind != NBK_KIND_CTRL) hit_records++;
+        if (model.seen[k][i].entry == 2) continue;
         packets++;
         if (model.seen[k][i].kind != NBK_KIND_CTRL) hit_packets++;
       end
@@ -323,6 +333,9 @@ task automatic test_throughput();
            (window_end - window_start) / NBK_CLOCKS_PER_BIT, window_start, capacity);
   $display("throughput: root port at %0.2f%% of line capacity (target 97%%), hits %0.2f%% of its packets (target 90%%)",
            100.0 * line_share, 100.0 * hit_share);
+  $display("throughput: MODE.delta %0d, %0d hit records in %0d hit packets, %0.3f records per hit packet",
+           delta != 0, hit_records, hit_packets,
+           (hit_packets > 0) ? real'(hit_records) / real'(hit_packets) : 0.0);
   $fflush();
   check(line_share >= 0.97,
         $sformatf("throughput: root port at %0.2f%% of line capacity, target 97%%",
@@ -420,8 +433,8 @@ task automatic test_throughput();
       // Share of hits in the stream from the first run on, the state of a long overload
       for (int i = (w.first_run < 0) ? model.seen[k].size() : w.first_run;
            i < model.seen[k].size(); i++) begin
-        tail_packets++;
         if (model.seen[k][i].kind != NBK_KIND_CTRL) tail_hits++;
+        if (model.seen[k][i].entry != 2) tail_packets++;
       end
       foreach (model.seen_errors[k][i])
         if (w.first_run >= 0 && model.seen_errors[k][i].when > model.seen[k][w.first_run].when)
