@@ -2286,13 +2286,21 @@ class nbk_tile_model;
                             what, k, packet_str(r.kind, r.bits),
                             packet_str(previous.kind, previous.bits)));
         end
-        if (sample > 0)
-          check(have_previous && previous_fields.channel == channel &&
-                previous_fields.stamp == stamp && previous_fields.q == fields.q &&
-                previous_fields.sample == sample - 1,
-                $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s after %s",
-                          what, k, sample, packet_str(r.kind, r.bits),
-                          i > 0 ? packet_str(seen[k][i-1].kind, seen[k][i-1].bits) : "nothing"));
+        // A lost earlier sample leaves a gap that only a lossable record may show
+        if (sample > 0) begin
+          automatic bit follows = have_previous && previous_fields.channel == channel &&
+                                  previous_fields.stamp == stamp && previous_fields.q == fields.q &&
+                                  previous_fields.sample == sample - 1;
+          automatic bit may_gap = lossable.exists(key) && lossable[key];
+          if (!follows && may_gap)
+            $display("%s: chip %0d sample %0d after a lost sample: %s", what, k, sample,
+                     packet_str(r.kind, r.bits));
+          else
+            check(follows,
+                  $sformatf("%s: chip %0d sample %0d does not follow its hit's previous sample: %s after %s",
+                            what, k, sample, packet_str(r.kind, r.bits),
+                            i > 0 ? packet_str(seen[k][i-1].kind, seen[k][i-1].bits) : "nothing"));
+        end
         last_stamp = stamp;
         last_q = fields.q;
         have_stamp = 1;

@@ -201,20 +201,21 @@ task automatic test_delta_fine();
   check(quarters > 0 && ticks == 0,
         $sformatf("delta fine: %0d pairs in quarter ticks, %0d in ticks", quarters, ticks));
 
-  // Fine time off at a sync that finds records of both formats waiting
+  // Fine time off at a sync that finds records of both formats waiting. The
+  // write goes first, because its reply cannot pass the held root.
   model.start_window();
+  delta_mode_all(MODE_SELF | MODE_DELTA, "fine off");
   hold_root(1);
   first = now_edge() + 200;
   delta_hits(10, first, 2500);
   wait_cycles(2800);
-  delta_mode_all(MODE_SELF | MODE_DELTA, "fine off");
   sync_tile();
-  expect_mode_all("fine off");
   first = now_edge() + 200;
   delta_hits(10, first, 2500);
   wait_cycles(2800 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   hold_root(0);
   drain();
+  expect_mode_all("fine off");
   check(compare_all("delta fine off at a sync") >= CHIPS * 20,
         "delta fine off at a sync: too few records checked");
   no_error_reports("delta fine off at a sync");
@@ -262,13 +263,39 @@ task automatic delta_backlog(string what, int per_chip, output longint first);
   first = now_edge() + 200;
   delta_hits(per_chip, first, 4000);
   for (int k = 0; k < CHIPS; k++)
-    if (in_subtree(k, MON_SOURCE)) model.allow_loss(k, first, first + 400000);
+    if (in_subtree(k, MON_SOURCE)) begin
+      for (int c = 0; c < NCH; c++)
+        for (int n = 0; n < 6; n++)
+          disc_pulse(k, c, first + 100 + n * 600 + c * 17, random_offset());
+      model.allow_loss(k, first, first + 400000);
+    end
   wait_cycles(4500 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   hold_root(0);
   wait_cycles(2000);
 endtask
 
-// Flips on the line from MON_SOURCE into its parent, gap in bits
+// One bit flipped in the next pair packet of MON_SOURCE. The line monitor
+// knows the format once it has seven bytes, and it sits at the far end of a
+// line of at most 13 cycles, so a flip placed then lands in the CRC byte.
+task automatic flip_next_hit_packet(string what);
+  /*verilator no_inline_task*/
+  longint started = now_edge();
+  bit placed = 0;
+  while (!placed && now_edge() - started < 60000) begin
+    @(posedge clk);
+    if (u_mon.in_packet && u_mon.packet_bytes == 7 && u_mon.packet_kind == NBK_KIND_HIT &&
+        u_mon.packet_bits[NBK_PKT_CHIP_HI-8:NBK_PKT_CHIP_LO-8] == model.chip_id[MON_SOURCE] &&
+        u_mon.packet_bits[NBK_HIT_FORMAT_HI-8:NBK_HIT_FORMAT_LO-8] != NBK_FORMAT_SINGLE) begin
+      line_flip_at[MON_LINE] = now_edge() + 1;
+      placed = 1;
+    end
+  end
+  check(placed, $sformatf("%s: chip %0d sent no hit packet to flip", what, MON_SOURCE));
+  wait_cycles(NBK_CLOCKS_PER_PACKET);
+endtask
+
+// Flips in hit packets on the line from MON_SOURCE into its parent, each
+// `gap` packet times after the one before
 task automatic delta_flips(string what, int flips, int gap);
   /*verilator no_inline_task*/
   longint first;
@@ -280,11 +307,12 @@ task automatic delta_flips(string what, int flips, int gap);
   delta_backlog(what, 20, first);
   read_error_counters(MON_CHIP, MON_PORT, chip_before);
   u_mon.verbose = 1;
-  line_flip_gap[MON_LINE] = gap;
-  line_flips[MON_LINE] = flips;
-  wait_cycles(flips * (gap + 200) * NBK_CLOCKS_PER_BIT + 2000);
+  for (int i = 0; i < flips; i++) begin
+    if (i > 0) wait_cycles(gap * NBK_CLOCKS_PER_PACKET);
+    flip_next_hit_packet(what);
+  end
+  wait_cycles(2000);
   u_mon.verbose = 0;
-  check(line_flipped[MON_LINE] >= flips, $sformatf("%s: not every flip applied", what));
   drain();
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
   void'(compare_all(what));
@@ -300,6 +328,9 @@ task automatic delta_flips(string what, int flips, int gap);
         $sformatf("%s: %0d loss markers count %0d losses, CRC_ERR and ABORT grew by %0d", what,
                   markers, losses, chip_after[2] + chip_after[4] - chip_before[2] - chip_before[4]));
   check(pairs_of(MON_SOURCE) > 0, $sformatf("%s: chip %0d sent no pair", what, MON_SOURCE));
+  check(model.discarded[MON_SOURCE] > 0,
+        $sformatf("%s: no pair of chip %0d followed a loss, so none was discarded", what,
+                  MON_SOURCE));
   allow_reports(MON_CHIP, '{NBK_ERR_CODE, NBK_ERR_PACKET_CRC, NBK_ERR_PACKET_ABORT,
                             NBK_ERR_FIELD_CRC, NBK_ERR_LOCK_LOST});
   only_allowed_reports(what);
@@ -311,10 +342,10 @@ task automatic test_delta_loss();
   bring_up();
   foreach (bfs_order[i]) write_reg(bfs_order[i], NBK_REG_SAMPLES, 32'd1);
   delta_mode_all(MODE_SELF | MODE_DELTA, "delta on");
-  delta_flips("delta one loss", 1, 400);
+  delta_flips("delta one loss", 1, 0);
   check_nothing_since_compare("delta one loss");
-  // Two losses 300 bits apart, well inside one error-report interval
-  delta_flips("delta two losses", 2, 300);
+  // Two losses about four packet times apart, well inside one error-report interval
+  delta_flips("delta two losses", 2, 3);
 endtask
 
 // -------------------------------------------------------------------
@@ -329,8 +360,6 @@ task automatic test_delta_port_reset();
   longint first;
   int markers;
   int losses;
-  bit flushed;
-  record_t flush [$];
   bring_up();
   up = up_port[victim];
   far_end = parent[victim];
@@ -338,16 +367,10 @@ task automatic test_delta_port_reset();
   delta_mode_all(MODE_SELF | MODE_DELTA, "delta on");
   delta_backlog("delta port reset", 20, first);
 
-  // The victim's only upstream port goes down with the far end's, so it holds
-  // and fails over to the same port once it locks again
+  // Only the far end's port is reset. The line goes quiet for fewer cycles
+  // than the victim needs to lose lock, so the victim keeps its route and
+  // goes on sending pairs, which the controller discards after the marker.
   write_reg(far_end, NBK_REG_LINK_RESET, 32'b1 << parent_port[victim]);
-  wait_failover_report(victim, up, 30000, "delta port reset");
-  wait_flush_marker(victim, up, up, 20000, "delta port reset", flushed);
-  check(flushed, "delta port reset: no flush marker on the upstream port");
-  wait_cycles(2000);
-  take_flush_markers(victim, flush);
-  model.clear_after_failover(victim);
-  route_write(victim, model.regs[victim][NBK_REG_ROUTE] & 32'h0F, up, "delta port reset release");
   wait_cycles(6000);
   drain();
   wait_cycles(NBK_ERR_HOLDOFF_CYCLES);
@@ -356,6 +379,7 @@ task automatic test_delta_port_reset();
   $display("delta port reset: %0d loss markers for %0d losses, %0d records discarded", markers,
            losses, model.discarded[victim]);
   check(markers > 0, "delta port reset: no loss marker from the reset port");
+  check(pairs_of(victim) > 0, $sformatf("delta port reset: chip %0d sent no pair", victim));
   allow_reports(victim, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_FAILOVER, NBK_ERR_PACKET_ABORT});
   allow_reports(far_end, '{NBK_ERR_CODE, NBK_ERR_LOCK_LOST, NBK_ERR_PACKET_ABORT});
   only_allowed_reports("delta port reset");
@@ -472,12 +496,16 @@ task automatic test_delta_wrap();
   delta_crossing(32'h0, "delta wrap");
   delta_crossing(multiple, $sformatf("delta marker %08h", multiple));
 
-  // A sync while records wait behind the held root
+  // A sync while records wait behind the held root, from a base well away
+  // from any multiple of 2^24 in both time bases
   model.start_window();
-  sync_tile();
+  sync_from_base(32'h0);
+  // Hits 150 cycles apart, channel by channel, so none is pushed into the sync guard
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(12, first, 2500);
+  for (int k = 0; k < CHIPS; k++)
+    for (int n = 0; n < 12; n++)
+      disc_pulse(k, n % NCH, first + 150 * n + $urandom_range(0, 50), random_offset());
   wait_cycles(2800 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   sync_tile();
   first = now_edge() + 200;
