@@ -2056,8 +2056,12 @@ class nbk_tile_model;
       begin
         automatic int next_hit = -1;
         automatic logic [65:0] key;
+        // A pair packet is not a record, so the next single hit packet is taken
         for (int n = i + 1; n < sent.size() && next_hit < 0; n++)
-          if (sent[n].kind != NBK_KIND_CTRL) next_hit = n;
+          if (sent[n].kind == NBK_KIND_TAG ||
+              (sent[n].kind == NBK_KIND_HIT &&
+               sent[n].bits[NBK_HIT_FORMAT_HI:NBK_HIT_FORMAT_LO] == NBK_FORMAT_SINGLE))
+            next_hit = n;
         if (next_hit >= 0) key = {sent[next_hit].kind, sent[next_hit].bits};
         if (next_hit >= 0 && taken_by.exists(key) &&
             taken_by[key] < left_after + REPORT_GAP_CYCLES) begin

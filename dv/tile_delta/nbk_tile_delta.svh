@@ -53,12 +53,6 @@ function automatic void report_pairs(string what, output int ticks, output int q
   end
 endfunction
 
-// Hits on every chip, each channel's hits at least 200 cycles apart
-task automatic delta_hits(int per_chip, longint first, int span);
-  /*verilator no_inline_task*/
-  random_hits(per_chip, first, span);
-endtask
-
 // -------------------------------------------------------------------
 // Streaming with the root held
 // -------------------------------------------------------------------
@@ -79,7 +73,7 @@ task automatic test_delta_stream();
 
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(20, first, 6000);
+  random_hits(20, first, 6000);
   // Equal stamps on every channel, then two hits of one channel in quick succession
   for (int k = 0; k < CHIPS; k++) begin
     for (int c = 0; c < NCH; c++) disc_pulse(k, c, first + 6500, random_offset());
@@ -134,7 +128,7 @@ task automatic test_delta_combined();
     moments.push_back(base + i * 700);
     ids.push_back(7'(9 + i));
   end
-  delta_hits(24, base - 400, 8 * 700);
+  random_hits(24, base - 400, 8 * 700);
   for (int k = 0; k < CHIPS; k++)
     foreach (moments[i]) disc_pulse(k, (i + k) % NCH, moments[i] + 10, random_offset());
 
@@ -175,7 +169,7 @@ task automatic delta_held_phase(string what, int per_chip, output int ticks, out
   int longest;
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(per_chip, first, 5000);
+  random_hits(per_chip, first, 5000);
   wait_cycles(5500 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   hold_root(0);
   drain();
@@ -207,11 +201,11 @@ task automatic test_delta_fine();
   delta_mode_all(MODE_SELF | MODE_DELTA, "fine off");
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(10, first, 2500);
+  random_hits(10, first, 2500);
   wait_cycles(2800);
   sync_tile();
   first = now_edge() + 200;
-  delta_hits(10, first, 2500);
+  random_hits(10, first, 2500);
   wait_cycles(2800 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   hold_root(0);
   drain();
@@ -261,7 +255,7 @@ task automatic delta_backlog(string what, int per_chip, output longint first);
   sync_tile();
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(per_chip, first, 4000);
+  random_hits(per_chip, first, 4000);
   for (int k = 0; k < CHIPS; k++)
     if (in_subtree(k, MON_SOURCE)) begin
       for (int c = 0; c < NCH; c++)
@@ -415,7 +409,7 @@ task automatic test_delta_failover();
   sync_tile();
   hold_root(1);
   first = now_edge() + 200;
-  delta_hits(6, first, 4000);
+  random_hits(6, first, 4000);
   foreach (members[i])
     for (int ch = 0; ch < NCH; ch++)
       for (int n = 0; n < 4; n++)
@@ -467,13 +461,13 @@ task automatic delta_crossing(logic [31:0] multiple, string what);
   at = cycle_of(multiple);
   check(at > now_edge() + 3000, $sformatf("%s: %08h at cycle %0d is too close", what, multiple, at));
   hold_root(1);
-  delta_hits(10, at - 2500, 2300);
+  random_hits(10, at - 2500, 2300);
   for (int k = 0; k < CHIPS; k++) begin
     disc_pulse(k, 2, at - 1, random_offset());
     disc_pulse(k, 3, at, random_offset());
     disc_pulse(k, 4, at + 1, random_offset());
   end
-  delta_hits(10, at + 300, 2300);
+  random_hits(10, at + 300, 2300);
   while (now_edge() < at + 2700 + longint'(model.regs[ROOT][NBK_REG_HORIZON])) @(posedge clk);
   hold_root(0);
   drain();
@@ -509,7 +503,7 @@ task automatic test_delta_wrap();
   wait_cycles(2800 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   sync_tile();
   first = now_edge() + 200;
-  delta_hits(8, first, 2000);
+  random_hits(8, first, 2000);
   wait_cycles(2300 + int'(model.regs[ROOT][NBK_REG_HORIZON]));
   hold_root(0);
   drain();
