@@ -496,3 +496,60 @@ the interface specification, and the tests that cover each.
        in, counters compared with the model's count of own-edge hits by
        *q*) and ``config_design_fine`` (counter selection, reads and
        clear at the register level).
+
+Delta-coded stamps
+------------------
+
+The plan for delta-coded stamps was reviewed independently before its RTL
+was written, against the requirements, the plan and the specification of
+release 1.0 and of fine time. Rows D1 and D2 are the faults found, with the
+fix now in the interface specification, and the tests that cover each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 25 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test
+   * - D1
+     - The plan's link and packet sections still spoke of two start codes,
+       so a tagged hit with fine time off could be read as SOP_HIT with the
+       trigger ID in bits [10:8]. Its bits [9:8] would then read as a pair
+       format, giving two phantom hits, a lost tagged hit and a broken
+       reference.
+     - high as read, not a fault of the specified design
+     - Tagged hits leave under SOP_TAG, and bits [11:8] of every untagged
+       hit are 0 in release 1.0, as the specification already said. The
+       plan now says so as well (Delta-coded stamps, Pair packet).
+     - ``tile_delta_combined``: combined readout with fine time off and
+       delta coding on, two triggers of every value of ID[1:0] and hits of
+       two and four samples. Every tagged record must parse as tagged with
+       every ID[1:0] seen, no phantom entry may appear, and the summaries
+       must match the model. ``builder_bound`` checks at the unit that
+       tagged records never pair.
+   * - D2
+     - A pair lost to a line error at a parent R is reported by R's own
+       error report, while the child's next pair is already in R's FIFO and
+       leaves first. The controller decodes that pair against the wrong
+       reference and cannot tell. The same holds for two losses within the
+       report limit, a soft reset of R's port and a failover.
+     - high
+     - With ``MODE.delta`` on, a port that drops a packet bound upstream
+       writes a loss marker into its data FIFO at the place of the loss,
+       never rate-limited, added to an unread marker, or written ahead of
+       the next stored packet when no slot is free. A chip's own failover,
+       route change or upstream port reset leaves its next hit record
+       without a reference (Loss markers, Hit stream and reference).
+     - ``tile_delta_loss`` (bit flips in the child's pair packets on the
+       line into its parent, one loss and two losses four packet times
+       apart), ``tile_delta_port_reset`` (a soft reset of the parent's port
+       with pairs in flight) and ``tile_delta_failover``. The controller
+       model discards delta-coded entries behind a marker until each chip's
+       next single packet, and every entry it keeps must have its true
+       time. At the unit, ``router_loss_order`` checks that every marker
+       arrives exactly between the packets before and after its loss, and
+       the ``router_loss_*`` and ``router_design_marker_*`` tests check each
+       kind of drop.
