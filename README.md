@@ -44,9 +44,14 @@ SG13G2 at 64 MHz.
   discriminator, put in force by `MODE.fine` at the next sync load, with
   code-density counters for calibration. With fine time off, every packet,
   register and cycle is that of release 1.0.
+- Delta-coded stamps: with `MODE.delta` on, two untagged hit records share
+  one hit packet with 7-bit time differences, so a chip whose output is
+  backed up sends up to 31 records in 16 hit packets, and each router port
+  writes an in-stream loss marker wherever it drops a packet bound upstream.
+  With delta coding off, every packet, register and cycle is as before.
 
 Release 1.0 is tagged `v1.0`. It holds the RTL with every feature above
-except fine time, the documents, the testbench with its reference model and
+except fine time and delta-coded stamps, the documents, the testbench with its reference model and
 bus-functional models, the proofs, the route protocol models and the flow
 scripts. It was signed off with `make ci` passing, every unit's layout
 passing `make pnr-unit` at both corners and the target runs passing on the
@@ -133,6 +138,7 @@ fast / slow corner. The open items are in Known issues.
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), release 1.0 RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
+| records per hit packet on the root port, the same run with `MODE.delta` on | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 440 to 510 s of processor time a run, release 1.0 RTL | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved, release 1.0 RTL | `make route-target` (`tile_route_change_4x4`) |
 | failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile | only packets on the cut line lost, and counted | passes, release 1.0 RTL; the chip held the parent's XOFF at the cut, and the flush marker was its only packet on the old line after it | `make route-target` (`tile_failover_4x4`) |
