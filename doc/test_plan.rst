@@ -874,3 +874,56 @@ of the merge, ``matcher_fine`` with every sample of a tagged fine hit
 tagged, and ``channel_fine`` once with an injection written ahead of every
 sequence of its stamp and once with ``fine_event`` raised for cross starts
 too.
+
+Delta-coded stamps
+------------------
+
+Delta coding is tested at three levels. The packet builder is checked cycle
+by cycle, because the specification gives its pair rule exactly, while the
+tile tests accept a record either single or in a pair and check the rules
+that must always hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - tests
+     - what they check
+   * - ``builder_*`` (``builder_tb``)
+     - A model of the builder written from the specification predicts, in
+       every cycle and under the back-pressure it observes, which records
+       leave single and which in pairs, and every packet's 64 bits. A
+       separate decoder turns the packets back into records. The tests
+       cover the specification's example packets, deltas of 0, 127 and 128
+       in both units, the sample-index rule, times that wrap, 31 records
+       in 16 hit packets behind a held output, the bound of 15 pairs and
+       its reset by a tagged single, every reference cut at every position
+       of the stage and the lane, ``MODE.delta`` written while records
+       wait, summaries, replies and error reports in between, release
+       behaviour with delta coding off, and long random runs.
+   * - ``builder_design_pairs``
+     - The designer's bench: the example packets, 31 records in 16 packets,
+       tagged records, deltas 127 and 128, the sample index, fine time,
+       reference cuts, the report limit and a random run against its own
+       cycle model.
+   * - ``router_loss_*`` (``router_tb``)
+     - The router bench's scoreboard predicts every loss marker and its
+       place in the upstream stream: every kind of drop, several losses in
+       a row, losses at a full FIFO, a lost start-of-packet, lock loss,
+       soft link resets with exact counts, route changes, saturation,
+       ``MODE.delta`` off, and 150,000 cycles of random drops on three
+       ports with every marker between the right packets.
+   * - ``router_design_marker_*``, ``link_design_sop_lost``
+     - The designer's benches: each kind of drop with hand-written expected
+       streams, and the receiver's count of lost start-of-packets for a
+       start code turned into a data character, a code error or IDLE.
+   * - ``tile_delta_*`` (2 x 2 tile, 8 channels a chip)
+     - The controller model decodes pairs by the specification and discards
+       delta-coded entries behind a loss marker until each chip's next
+       single packet, and every record it keeps must have its true time.
+       ``tile_delta_stream`` holds the root so that records queue, then
+       releases it; ``tile_delta_combined`` covers design review finding D1;
+       ``tile_delta_fine`` pairs in quarter ticks and a mode switch at a
+       sync; ``tile_delta_loss``, ``tile_delta_port_reset`` and
+       ``tile_delta_failover`` cover finding D2; ``tile_delta_wrap`` the
+       2^24 time marker, the 2^32 wrap and a sync with pairs waiting.
