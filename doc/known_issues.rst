@@ -439,6 +439,28 @@ test reaches.
    * - ``router_link`` and the router property bench keep ``MODE.delta`` at
        0.
      - Their flush-marker and property checks assume release behaviour.
+   * - The tile tests check when a pair forms only through the rules that
+       always hold (both records untagged, deltas that fit, the bound of 15
+       pairs, the sample index, true times), not the cycle of the rule.
+     - The tile model cannot know the cycle-level back-pressure. The rule
+       itself is checked exactly by the builder benches.
+   * - The tile tests get their pairs mostly from multi-sample hits and
+       equal stamps, and only ``tile_delta_stream`` reaches a run of 15
+       pairs.
+     - Single-sample hits more than 127 ticks apart never pair.
+   * - The delta loss tests check that the markers' counts cover the growth
+       of ``CRC_ERR`` and ``ABORT``, not an exact total, and
+       ``tile_delta_failover`` allows every record of the moved chip to be
+       lost during its window.
+     - Lost start-of-packets and lock losses also count in markers, and the
+       records lost at the cut line are not predicted one by one.
+   * - ``tile_delta_port_reset`` does not make the child lose lock, so no
+       failover happens in it.
+     - Its 64-cycle soft reset of the parent's port is shorter than the
+       child's loss of lock. ``tile_delta_failover`` covers a failover.
+   * - The tile model's check that the samples of a hit arrive in order is
+       relaxed for records that a test allows to be lost.
+     - A later sample may then arrive without its earlier sample.
    * - Mutant row M059 is waived as equivalent.
      - Its line writes ``HOP_ZERO``, which is 0, into a field of the pair
        header that the line above has already cleared.
