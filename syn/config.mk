@@ -127,6 +127,13 @@ ifeq ($(NBK_TOP),nbk_config)
 export ROUTING_LAYER_ADJUSTMENT = 0.4
 endif
 
+# The matcher with fine time ended detailed routing with one Metal1 spacing
+# violation at a cell pin that 50 iterations did not clear, so detailed
+# placement keeps one site free on each side of every cell.
+ifeq ($(NBK_TOP),nbk_matcher)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # Phase clocks
 # CTS balances each clock tree on its own, so the small phase trees would
 # reach the sampling flops about 0.85 ns before the tree of clk. A buffer
