@@ -129,6 +129,8 @@ fast / slow corner. The open items are in Known issues.
 | test-plan cover points, whole suite | every point reached or excluded with a reason | 85 of 85 reached, none excluded | `make coverage` |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
+| router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
+| router exactly once and in order with `MODE.delta` free | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
