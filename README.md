@@ -133,7 +133,7 @@ fast / slow corner. The open items are in Known issues.
 | router exactly once and in order with `MODE.delta` free | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
-| planted formal faults caught | every one | 7 of 7 | `make formal-faults` |
+| planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
 | CI on an 8-core machine | under 30 minutes | misses: 2,472 s (41.2 minutes) and 10,595 s of processor time on a fresh clone with an empty HOME, beside two layout runs of three and four threads; 165 passed, 0 failed | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | not measured with fine time | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
