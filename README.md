@@ -116,7 +116,7 @@ fast / slow corner. The open items are in Known issues.
 | layout of the link receiver (4,851 cells), `rst` at depth 1 | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
 | layout of the timing unit (14,361 cells) | the same | passes: setup +0.405 / +1.724 ns, hold +0.163 / +0.538 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
-| layout of the packet builder (8,719 cells), release 1.0 RTL | the same | passes: setup +0.261 / +1.420 ns, hold +0.060 / +0.259 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
+| layout of the packet builder with delta-coded pairs (10,093 cells) | the same | passes: setup +0.282 / +1.452 ns, hold +0.097 / +0.321 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,061 cells placed), release 1.0 RTL | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
