@@ -119,7 +119,7 @@ fast / slow corner. The open items are in Known issues.
 | layout of the packet builder with delta-coded pairs (10,093 cells) | the same | passes: setup +0.282 / +1.452 ns, hold +0.097 / +0.321 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (42,061 cells placed), release 1.0 RTL | the same | passes: setup +0.902 / +2.133 ns, hold +0.013 / +0.485 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher (41,955 cells) | the same | passes: setup +1.168 / +2.114 ns, hold +0.062 / +0.447 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells) | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
 | layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
