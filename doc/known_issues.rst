@@ -37,10 +37,6 @@ test reaches.
      - Each unit is laid out alone and sees its neighbours only through
        those budgets, and 39 unit outputs are not driven from a flop
        (``make unit-ports``).
-   * - The layouts of the matcher, the packet builder, the configuration unit
-       and the timing unit are those of the release 1.0 RTL.
-     - These units changed with fine time and have not been laid out again.
-       ``make synth`` times them only in the whole chip.
    * - The hit buffer and the error collector were laid out with earlier port
        settle times.
      - They were timed against the final constraints but not laid out again.
