@@ -537,6 +537,9 @@ def run_one(row, baseline, groups, timeout):
     with open(path, "w", encoding="utf-8") as out:
         out.write("\n".join(lines))
     outcome = run_tests(tree, [row["test"]], 1, groups, timeout)[row["test"]]
+    # The copy's built bench takes a few hundred megabytes and the compiler
+    # cache already holds its objects, so only the logs are kept
+    shutil.rmtree(os.path.join(tree, "build", "cov", "bench"), ignore_errors=True)
     return {"FAIL": "KILLED", "PASS": "SURVIVED", "TIMEOUT": "TIMEOUT", "NORUN": "BUILD-ERROR",
             None: "BUILD-ERROR"}[outcome]
 

@@ -110,7 +110,8 @@ module nbk_router_port #(
   wire [DATA_ENTRY_W-1:0] data_head;
   wire [CRC_DATA_W-1:0] crc_input;
   wire [7:0] crc_value;
-  wire [7:0] marker_crc;
+  wire [7:0] amend_crc;
+  wire [7:0] fresh_crc;
 
   // Receiver events, ignored during a soft link reset
   wire sop = rx_sop_valid && !port_rst;
@@ -175,34 +176,63 @@ module nbk_router_port #(
     end
   end
 
-  // Marker contents: the newest marker plus this cycle's losses, or a new
-  // marker from the pending loss and this cycle's losses
-  wire [NBK_ERR_COUNT_W-1:0] base_count = coalesce ? newest_count_reg :
-      (pending_reg ? pending_count_reg : {NBK_ERR_COUNT_W{1'b0}});
-  wire [NBK_ERR_COUNT_W:0] count_sum = {1'b0, base_count} +
-      {{(NBK_ERR_COUNT_W + 1 - LOSS_W) {1'b0}}, record ? loss_count : {LOSS_W{1'b0}}};
-  wire [NBK_ERR_COUNT_W-1:0] marker_count = count_sum[NBK_ERR_COUNT_W] ? COUNT_MAX :
-      count_sum[NBK_ERR_COUNT_W-1:0];
-  wire [NBK_ERR_CLASS_W-1:0] marker_class = coalesce ? newest_class_reg :
-      (pending_reg ? pending_class_reg : loss_class);
+  // Marker contents. A loss goes into the newest marker or into a new one,
+  // and which depends on a read in this cycle, which comes late from the
+  // transmitter. So both markers are built in full and the read only picks
+  // one, to keep it out of the count adders and the CRC trees.
+  wire [NBK_ERR_COUNT_W:0] loss_added = {
+    {(NBK_ERR_COUNT_W + 1 - LOSS_W) {1'b0}}, record ? loss_count : {LOSS_W{1'b0}}
+  };
+  wire [NBK_ERR_COUNT_W:0] amend_sum = {1'b0, newest_count_reg} + loss_added;
+  wire [NBK_ERR_COUNT_W:0] fresh_sum = {
+    1'b0, pending_reg ? pending_count_reg : {NBK_ERR_COUNT_W{1'b0}}
+  } + loss_added;
+  wire [NBK_ERR_COUNT_W-1:0] amend_count = amend_sum[NBK_ERR_COUNT_W] ? COUNT_MAX :
+      amend_sum[NBK_ERR_COUNT_W-1:0];
+  wire [NBK_ERR_COUNT_W-1:0] fresh_count = fresh_sum[NBK_ERR_COUNT_W] ? COUNT_MAX :
+      fresh_sum[NBK_ERR_COUNT_W-1:0];
+  wire [NBK_ERR_CLASS_W-1:0] fresh_class = pending_reg ? pending_class_reg : loss_class;
 
-  wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] marker_header = {
+  wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] amend_header = {
     {NBK_HOP_W{1'b0}},
     chip_id,
     NBK_SUB_ERROR,
-    marker_class,
+    newest_class_reg,
     MARKER_SOURCE,
-    marker_count,
+    amend_count,
+    1'b1,
+    {MARKER_PAD_W{1'b0}}
+  };
+
+  wire [NBK_PACKET_W-1:NBK_PKT_CRC_HI+1] fresh_header = {
+    {NBK_HOP_W{1'b0}},
+    chip_id,
+    NBK_SUB_ERROR,
+    fresh_class,
+    MARKER_SOURCE,
+    fresh_count,
     1'b1,
     {MARKER_PAD_W{1'b0}}
   };
 
   nbk_crc8 #(
       .DATA_W(CRC_DATA_W)
-  ) u_marker_crc (
-      .data({NBK_KIND_CTRL, marker_header}),
-      .crc (marker_crc)
+  ) u_amend_crc (
+      .data({NBK_KIND_CTRL, amend_header}),
+      .crc (amend_crc)
   );
+
+  nbk_crc8 #(
+      .DATA_W(CRC_DATA_W)
+  ) u_fresh_crc (
+      .data({NBK_KIND_CTRL, fresh_header}),
+      .crc (fresh_crc)
+  );
+
+  wire [DATA_ENTRY_W-1:0] amend_entry = {NBK_KIND_CTRL, amend_header, amend_crc};
+  wire [DATA_ENTRY_W-1:0] fresh_entry = {NBK_KIND_CTRL, fresh_header, fresh_crc};
+  wire [NBK_ERR_CLASS_W-1:0] marker_class = coalesce ? newest_class_reg : fresh_class;
+  wire [NBK_ERR_COUNT_W-1:0] marker_count = coalesce ? amend_count : fresh_count;
 
   // Forwarded copy
   wire [NBK_PACKET_W-1:0] forward_packet = {
@@ -220,8 +250,8 @@ module nbk_router_port #(
       .crc (crc_value)
   );
 
-  wire [DATA_ENTRY_W-1:0] marker_entry = {NBK_KIND_CTRL, marker_header, marker_crc};
-  wire [DATA_ENTRY_W-1:0] data_entry = marker_write ? marker_entry : {rx_pkt_kind, forward_packet};
+  // A packet and a marker never go into the FIFO in one cycle
+  wire [DATA_ENTRY_W-1:0] data_entry = push_data ? {rx_pkt_kind, forward_packet} : fresh_entry;
 
   // Occupancy and reservation
   always @* begin
@@ -374,7 +404,7 @@ module nbk_router_port #(
       .s_ready    (data_room),
       .s_data     (data_entry),
       .amend_valid(coalesce),
-      .amend_data (marker_entry),
+      .amend_data (amend_entry),
       .m_valid    (m_data_valid),
       .m_ready    (data_pop),
       .m_data     (data_head),

@@ -135,7 +135,7 @@ bind nbk_router_port nbk_router_port_checker #(
     .marker_write         (marker_write),
     .data_room            (data_room),
     .coalesce             (coalesce),
-    .marker_entry         (marker_entry),
+    .marker_entry         (coalesce ? amend_entry : fresh_entry),
     .data_pop             (data_pop),
     .pending_reg          (pending_reg),
     .newest_marker_reg    (newest_marker_reg),
