@@ -396,13 +396,14 @@ written as soon as the cycle starts with a free slot.
 Adding to a stored marker needs a FIFO that can rewrite its newest entry,
 so the port's data FIFO is ``nbk_router_data_fifo``, a flop FIFO like
 ``nbk_fifo`` with a second write path (*amend*) into the entry written
-last. The marker's count and CRC are recomputed in the cycle of the loss
-and written over the old entry. Every decision starts from flops (the
-pending flag, the occupancy, the newest-marker flag) and the registered
-receiver outputs, except the FIFO read, which comes from the transmitter's
-ready through the arbiter. That read takes part in the choice between
-amending the newest marker and writing a new one, which is the longest new
-path.
+last. Whether a loss amends the newest marker or starts a new one depends
+on whether the transmitter reads that marker in the same cycle, and the
+transmitter's ready arrives late in the cycle. So we build both candidates
+in full, each with its count adder and CRC-8 tree, from flops and the
+registered receiver outputs, and the read only chooses which write enable
+fires. In the first layout, with a single marker builder behind that
+choice, the path from the transmitter's ready through the count adder and
+the CRC into the FIFO missed 64 MHz by 1.2 ns.
 
 A marker takes the slot its packet reserved, or a slot that is free at the
 start of a cycle, so markers never push the FIFO past the level at which
