@@ -124,9 +124,9 @@ fast / slow corner. The open items are in Known issues.
 | layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
-| mutants killed | 30 of 30, at most 2 waived | 40 of 40 rows killed by their tests' own checks, none waived, six of them on fine-time lines | `make mutants` |
-| line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,556 of 1,569), 98.8% of branches (804 of 814) | `make coverage` |
-| test-plan cover points, whole suite | every point reached or excluded with a reason | 85 of 85 reached, none excluded | `make coverage` |
+| mutants killed | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 22 of them on fine-time and delta-coding lines | `make mutants` |
+| line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,641 of 1,654), 98.9% of branches (870 of 880) | `make coverage` |
+| test-plan cover points, whole suite, each covergroup instance counting its own values | every point reached or excluded with a reason | 103 of 103 reached, none excluded | `make coverage` |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
 | router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
@@ -134,8 +134,8 @@ fast / slow corner. The open items are in Known issues.
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
-| CI on an 8-core machine | under 30 minutes | misses: 2,472 s (41.2 minutes) and 10,595 s of processor time on a fresh clone with an empty HOME, beside two layout runs of three and four threads; 165 passed, 0 failed | `.ci/run` (`make ci`) |
-| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | not measured with fine time | `.ci/run` (`make ci`) |
+| CI on an 8-core machine | under 30 minutes, under 10,000 s of processor time | 1,668 s (27.8 minutes) and 9,455 s of processor time on a fresh clone with an empty HOME, beside one layout run of three threads; 215 passed, 0 failed | `.ci/run` (`make ci`) |
+| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
