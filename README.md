@@ -124,7 +124,7 @@ fast / slow corner. The open items are in Known issues.
 | layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
-| mutants killed | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 22 of them on fine-time and delta-coding lines | `make mutants` |
+| mutants killed | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,641 of 1,654), 98.9% of branches (870 of 880) | `make coverage` |
 | test-plan cover points, whole suite, each covergroup instance counting its own values | every point reached or excluded with a reason | 103 of 103 reached, none excluded | `make coverage` |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
