@@ -458,6 +458,10 @@ test reaches.
    * - The tile model's check that the samples of a hit arrive in order is
        relaxed for records that a test allows to be lost.
      - A later sample may then arrive without its earlier sample.
+   * - ``nbk_router_data_fifo`` repeats the pointer and occupancy logic of
+       ``nbk_fifo``.
+     - It adds a write path into its newest entry, and the common FIFO was
+       left as it is for its other users.
    * - Mutant row M059 is waived as equivalent.
      - Its line writes ``HOP_ZERO``, which is 0, into a field of the pair
        header that the line above has already cleared.
