@@ -38,6 +38,15 @@ test reaches.
      - Each unit is laid out alone and sees its neighbours only through
        those budgets, and 39 unit outputs are not driven from a flop
        (``make unit-ports``).
+   * - The router with loss markers does not pass ``make pnr-unit``. Its
+       second layout kept one Metal1 spacing violation through more than 30
+       iterations of detailed routing, with a worst setup slack of
+       +0.087 ns after the repair at CTS.
+     - The first layout missed 64 MHz by 1.2 to 1.5 ns on the path from the
+       transmitter's ready into the loss marker's count and CRC, which the
+       port then split. The matcher cleared the same kind of violation with
+       one site of padding in detailed placement, which has not been tried
+       on the router.
    * - The hit buffer and the error collector were laid out with earlier port
        settle times.
      - They were timed against the final constraints but not laid out again.

@@ -117,7 +117,7 @@ fast / slow corner. The open items are in Known issues.
 | layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
 | layout of the timing unit (14,361 cells) | the same | passes: setup +0.405 / +1.724 ns, hold +0.163 / +0.538 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
 | layout of the packet builder with delta-coded pairs (10,093 cells) | the same | passes: setup +0.282 / +1.452 ns, hold +0.097 / +0.321 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router (33,005 cells placed) | the same | passes: setup +0.160 / +0.486 ns, hold +0.036 / +0.368 ns | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the router with loss markers | the same | misses: one Metal1 spacing violation left after more than 30 iterations of detailed routing; worst setup slack +0.087 ns after the repair at CTS (see Known issues) | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (41,955 cells) | the same | passes: setup +1.168 / +2.114 ns, hold +0.062 / +0.447 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells) | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
