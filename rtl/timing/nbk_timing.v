@@ -488,9 +488,15 @@ module nbk_timing (
   wire marker_next = (now_next[BLOCK_LO-1:0] == {BLOCK_LO{1'b0}}) ||
       (load_pending_reg && (load_value_reg[TIME_W-1:BLOCK_LO] != now_reg[TIME_W-1:BLOCK_LO]));
 
+  // A power-of-two firing also empties the counter, so a later value that is
+  // not a power of two counts from the last firing of either kind.
+  wire period_aligned_due = period_power_of_two && ((now_next & period_mask) == {TIME_W{1'b0}});
+
   always @* begin
     if (load_pending_reg) begin
       period_count_next = period;
+    end else if (period_aligned_due) begin
+      period_count_next = {TIME_W{1'b0}};
     end else if (period_count_reg == {TIME_W{1'b0}}) begin
       period_count_next = period_mask;
     end else begin
@@ -498,7 +504,7 @@ module nbk_timing (
     end
   end
 
-  wire period_due = period_power_of_two ? ((now_next & period_mask) == {TIME_W{1'b0}}) :
+  wire period_due = period_power_of_two ? period_aligned_due :
                                           (period_count_next == {TIME_W{1'b0}});
 
   // The marker flop resets to 1 so that tile time 0 gets its marker in the
