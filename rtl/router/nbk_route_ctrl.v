@@ -19,7 +19,6 @@ module nbk_route_ctrl #(
     input wire [3:0] failover_mask,
     input wire       hold,
     input wire [3:0] port_up,
-    input wire [3:0] port_rst,
 
     input wire       mark_sent,
     input wire       reply_sent,
@@ -205,9 +204,10 @@ module nbk_route_ctrl #(
     end
   end
 
-  // Flush markers, one slot per old port, dropped at a reset of that port or at
-  // the release. A second failover away from a port whose marker has not
-  // started replaces it, because the newer marker follows everything the
+  // Flush markers, one slot per old port, dropped at the release. A marker
+  // waits through a soft reset of its port, whose transmitter takes nothing
+  // until the reset ends. A second failover away from a port whose marker has
+  // not started replaces it, because the newer marker follows everything the
   // older one would have followed.
   genvar slot;
 
@@ -221,9 +221,9 @@ module nbk_route_ctrl #(
           flush_reg     <= 1'b0;
           flush_new_reg <= {NBK_PORT_W{1'b0}};
         end else if (failover && (port_reg == slot)) begin
-          flush_reg     <= !port_rst[slot];
+          flush_reg     <= 1'b1;
           flush_new_reg <= successor;
-        end else if (flush_taken[slot] || port_rst[slot] || released) begin
+        end else if (flush_taken[slot] || released) begin
           flush_reg <= 1'b0;
         end
       end

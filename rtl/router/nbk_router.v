@@ -218,7 +218,6 @@ module nbk_router (
       .failover_mask  (failover_mask),
       .hold           (hold),
       .port_up        (port_up),
-      .port_rst       (port_rst),
       .mark_sent      (local_take && local_mark_reg),
       .reply_sent     (local_take && local_is_reply),
       .flush_taken    (take_flush),
