@@ -196,7 +196,8 @@ module nbk_hit_buffer (
   wire [COUNT_SUM_W-1:0] in_add = in_is_run ? {1'b0, in_count} : {{(COUNT_SUM_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_SUM_W-1:0] count_sum = {1'b0, run_count_reg} + in_add;
   wire [OFFSET_W-1:0] span_now = {{(OFFSET_W - RUN_SPAN_W) {1'b0}}, run_span_reg};
-  wire fold_span_over = in_offset > SPAN_MAX;
+  // A record of a later epoch has its stamp in another time base
+  wire fold_span_over = (in_offset > SPAN_MAX) || (in_epoch != run_epoch_reg);
   wire fold_count_over = count_sum > COUNT_MAX;
   wire open_span_over = open_offset > SPAN_MAX;
   wire fold_over = fold_span_over || fold_count_over;
