@@ -127,10 +127,11 @@ ifeq ($(NBK_TOP),nbk_config)
 export ROUTING_LAYER_ADJUSTMENT = 0.4
 endif
 
-# The matcher with fine time ended detailed routing with one Metal1 spacing
-# violation at a cell pin that 50 iterations did not clear, so detailed
-# placement keeps one site free on each side of every cell.
-ifeq ($(NBK_TOP),nbk_matcher)
+# The matcher with fine time and the router with loss markers each ended
+# detailed routing with one Metal1 spacing violation at a cell pin that 30 to
+# 50 iterations did not clear, so detailed placement keeps one site free on
+# each side of every cell.
+ifneq ($(filter $(NBK_TOP),nbk_matcher nbk_router),)
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
