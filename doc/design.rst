@@ -424,14 +424,14 @@ packets follow, and on every port they go ahead of every other packet, flush
 marker first.
 
 Each port has one flush marker slot. A failover fills the slot of the port it
-leaves with the port it moves to, unless the port it leaves is in soft link
-reset. A second failover away from the same port before its marker has
+leaves with the port it moves to, also when that port is in soft link reset.
+The router sends nothing to a port in reset, so the marker then leaves when
+the reset ends, ahead of every other packet there. A second failover away from the same port before its marker has
 started overwrites the slot, because the newer marker follows everything the
 older one would have followed. Back-to-back failovers therefore leave one
 marker on every port left, and the markers chain from the old parent's port
-to the newest port. A slot is emptied when its transmitter takes the marker,
-at a soft link reset of its port, and at the release, which drops a marker
-that has not started. There is a single ``FAILOVER`` report with a port and a
+to the newest port. A slot is emptied when its transmitter takes the marker and at the release,
+which drops a marker that has not started. There is a single ``FAILOVER`` report with a port and a
 count. A failover while the report still waits moves it to the newest port
 and adds one to its count.
 

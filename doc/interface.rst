@@ -293,8 +293,9 @@ same cycle are taken in the order cross, self, periodic.
   the first cycle after reset (0) or the value loaded by the last sync. The
   load cycle itself does not fire, and a sync starts the sequence again from
   its loaded value. The counter behind this runs whether the source is on or
-  not. A new ``PERIOD`` written between firings takes effect after the next
-  firing or sync load, whichever comes first. The first cycle after reset
+  not. A new ``PERIOD`` that is a power of two takes effect at once; any other
+  value takes effect after the next firing, under the value it replaces, or
+  the next sync load, whichever comes first. The first cycle after reset
   never fires, and ``PERIOD`` = 0 acts as ``2^32``. A firing in cycle *f*
   makes every channel that is idle and enabled in cycle *f* start a
   sequence with ``t(f)`` as its stamp, and ``adc_start`` is high in cycle
@@ -1288,6 +1289,7 @@ of a discarded run stay counted in ``BUF_DROPS``. A marker dropped while a
 run is pending leaves the run pending, so the hits after the marker keep
 joining it until it is written. For example, with no entry free, a run of
 30 hits, a dropped time marker and 50 more hits become one run of 80 hits.
+A buffer run that takes a record of a later epoch saturates its span.
 
 Readout modes
 ~~~~~~~~~~~~~
@@ -1339,8 +1341,8 @@ TRIG's K-character arrival to its table entry. A record is *decidable* when
 its stamp is older than *D*. The matcher decides records one per cycle in
 buffer order.
 
-A hit that matches leaves tagged with the ID of the lowest matching trigger,
-counted in ring order from the slot of the oldest accepted trigger whose
+A hit that matches leaves tagged with the lowest matching trigger ID,
+counted mod 128 from the ID of the oldest accepted trigger whose
 ``T + POST`` is not older than the hit, with the multi-match
 flag set when more than one trigger matched. It counts only in that
 trigger's summary. Matching, decidability and retirement use the stamp

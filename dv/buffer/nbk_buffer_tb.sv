@@ -52,8 +52,8 @@ module nbk_buffer_tb;
   nbk_tb_watchdog #(.DEFAULT_CYCLES(300000)) watchdog (.clk(clk));
 
   // Phase state
-  logic [NBK_REC_W-1:0] sent            [$];
-  logic [NBK_REC_W-1:0] received        [$];
+  logic [NBK_REC_W-1:0] sent                 [$];
+  logic [NBK_REC_W-1:0] received             [$];
   int                   drop_pulses = 0;
   int                   saturated_pulses = 0;
   bit                   draining = 1'b0;
@@ -135,13 +135,13 @@ module nbk_buffer_tb;
     saturated = span > longint'(SPAN_MAX) || count > longint'(COUNT_MAX);
     if (span > longint'(SPAN_MAX)) span = longint'(SPAN_MAX);
     if (count > longint'(COUNT_MAX)) count = longint'(COUNT_MAX);
-    fold                                       = '0;
-    fold[NBK_REC_KIND_HI:NBK_REC_KIND_LO]      = NBK_REC_RUN;
-    fold[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]    = epoch;
-    fold[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]    = first;
-    fold[NBK_REC_BUFFER_RUN]                   = 1'b1;
-    fold[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]      = NBK_RUN_SPAN_W'(span);
-    fold[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]    = NBK_RUN_COUNT_W'(count);
+    fold                                    = '0;
+    fold[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
+    fold[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = epoch;
+    fold[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = first;
+    fold[NBK_REC_BUFFER_RUN]                = 1'b1;
+    fold[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = NBK_RUN_SPAN_W'(span);
+    fold[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = NBK_RUN_COUNT_W'(count);
   endfunction
 
   // One cycle: sample at the falling edge, then drive for the next rising edge
@@ -254,13 +254,15 @@ module nbk_buffer_tb;
       else if (starts_item(sent[i])) dropped_hits++;
     end
     // Whether a joining channel run also counts in BUF_DROPS is left open
-    `NBK_CHECK(drop_pulses >= dropped_hits && drop_pulses <= dropped_hits + dropped_runs,
-               $sformatf("%s: %0d drop pulses for %0d hits and %0d channel runs dropped", name,
-                         drop_pulses, dropped_hits, dropped_runs));
+    `NBK_CHECK(drop_pulses >= dropped_hits && drop_pulses <= dropped_hits + dropped_runs, $sformatf(
+               "%s: %0d drop pulses for %0d hits and %0d channel runs dropped",
+               name,
+               drop_pulses,
+               dropped_hits,
+               dropped_runs));
     if (saturated)
       `NBK_CHECK(saturated_pulses > 0, $sformatf("%s: no RUN_SATURATED for a saturated run", name));
-    else
-      `NBK_CHECK_EQ(saturated_pulses, 0, $sformatf("%s: RUN_SATURATED pulses", name));
+    else `NBK_CHECK_EQ(saturated_pulses, 0, $sformatf("%s: RUN_SATURATED pulses", name));
 
     $display("%s: %0d taken, run of %0d records (%0d hits, %0d channel runs), span %0d, count %0d",
              name, run_index, resume - run_index, dropped_hits, dropped_runs,
