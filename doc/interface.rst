@@ -690,8 +690,9 @@ In loopback, characters with a code error are not sent back, and the
 transmitter sends IDLE when it has nothing to return. A mode change takes
 effect at the first character boundary outside a packet or group. In a test
 mode, K-group requests to the port are dropped and packets wait. A test mode returns to normal by
-itself ``PORT_TEST_TIME`` cycles after it was written, so a test mode set on
-the controller's link cannot cut the tile off.
+itself ``PORT_TEST_TIME`` cycles after it was written, and its field of
+``PORT_MODE`` reads 0 again, so a test mode set on the controller's link
+cannot cut the tile off.
 
 Packets
 -------
@@ -977,7 +978,9 @@ class:
   time and sync markers, trigger summaries and drop runs) to the router, or
   no event packet is waiting in the packet builder or offered to it.
 
-Both conditions are evaluated in the cycle in which the report leaves.
+Both conditions are evaluated in the cycle in which the report leaves the
+packet builder. A report carries the count and source of the cycle in which
+it leaves the packet builder, and later events go to the next report.
 
 The second condition keeps reports to a bounded share of what a chip sends
 while its own data is backed up. With *k* classes reporting, at most *k* of
@@ -1245,11 +1248,12 @@ per cycle and never stalls on the hit buffer.
 The merge exports its *low-water mark*: the oldest stamp it may still
 deliver, the minimum of its visible heads and ``now - HORIZON``.
 
-Loss-free rate: the merge and buffer lose nothing while every channel has at
-most four hits within any ``HORIZON`` ticks and the whole chip delivers at
-most one record per cycle on average over any 2,048 cycles. The 1,800-hit
-burst target is met with single-sample hits spread over 64 channels at that
-rate.
+Loss-free rate: the channel FIFOs and the merge lose nothing while every
+channel has at most four hits within any ``HORIZON`` ticks and no two hit
+records (one per sample) of the chip become releasable in the same cycle.
+The buffer then loses nothing while more than four of its entries are free.
+The 1,800-hit burst target is met with single-sample hits spread over 64
+channels at that rate.
 
 Hit buffer
 ~~~~~~~~~~
@@ -1317,7 +1321,7 @@ packet with fine time`_).
 Triggers
 ~~~~~~~~
 
-A TRIG group carries a 7-bit trigger ID and an age. The chip accepts the
+A TRIG group carries a 7-bit trigger ID and an age. The chip takes the
 first copy of a trigger ID from any port of its failover mask (see
 `Timing unit`_ for its time *T*). Let *last* be the last ID taken. An ID
 *n* with ``(n - last) mod 128`` in 1 to 63 is new, and the
@@ -1533,7 +1537,8 @@ register holds in cycle *e* - 3, so a write executed in cycle *n* takes effect
 at the first sync load from edge *n* + 4 on. The correction forwarded with the
 SYNC does not include ``SYNC_BASE``.
 
-The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
+Of copies whose field checks complete in the same cycle, the
+lowest-numbered port's is taken. The accepted SYNC is forwarded on every port of ``COMMAND_MASK`` with
 correction ``age + (commit edge - a)`` computed by the transmitter. The jump
 Δ = (loaded value) - (value the counter would have had), the epoch advances
 by one, and the sync marker carries Δ and the sequence number. The loaded
@@ -1546,7 +1551,8 @@ Trigger time
 The controller sends TRIG with the age equal to its own latency from the
 trigger moment to the commit edge. A chip computes the age at arrival as
 ``field + effective delay`` (16 bits, saturating) and the trigger time
-``T = t(a) - age``. Only the accepted copy of a trigger is forwarded, with age
+``T = t(a) - age``. The first copy of every new trigger ID, whether accepted,
+late or busy, is forwarded on every port of ``COMMAND_MASK`` with age
 ``age + (commit edge - a)``, saturating. The trigger enters the matcher 3
 cycles after its field check, so G = 256 cycles covers the 200 cycles of the
 group, the receiver pipeline and these 3 cycles.
@@ -1614,7 +1620,8 @@ configuration from cycle *n* + 4, and the action pulses of ``ACTION`` and
 ``ROUTE`` start in that cycle too. A command that follows a write is
 matched and forwarded with the written ``CHIP_ID``, ``COMMAND_MASK`` and
 ``HOP_LIMIT``, and the flush markers and ``FAILOVER`` reports that the
-router builds carry a new ``CHIP_ID`` from cycle *n* + 4. A forwarded
+router builds carry a new ``CHIP_ID`` from cycle *n* + 4. The reply to a
+``CHIP_ID`` write carries the new ID. A forwarded
 command leaves the queue once every downstream transmitter has taken it.
 
 Weighted round-robin
@@ -2129,7 +2136,7 @@ the increment is not lost.
      - ACTION
      - WO
      - 0
-     - write 1 to act, reads 0: [3:0] probe port, [4] clear counters,
+     - write 1 to act, reads 0, and a write reply carries 0: [3:0] probe port, [4] clear counters,
        [5] send PROBE_ALL on every port of ``COMMAND_MASK`` (the chip itself does
        not probe)
    * - 04
@@ -2162,7 +2169,8 @@ the increment is not lost.
      - LINK_RESET
      - WO
      - 0
-     - [3:0] start a soft link reset of 64 cycles on port *p*
+     - [3:0] start a soft link reset of 64 cycles on port *p*, reads 0, and a
+       write reply carries 0
    * - 0A
      - WEIGHT
      - RW
@@ -2387,7 +2395,8 @@ Per-port registers sit at ``40 + 16p + i``:
    * - 5
      - PKT_IN
      - RO
-     - good packets received
+     - good packets received, also those then dropped (``CMD_ENABLE``, the
+       upstream port, a full queue, the hop limit)
    * - 6
      - PKT_OUT
      - RO
@@ -2527,8 +2536,10 @@ counter, partly received packet or group), transmitter (pending groups,
 current packet, which is cut), data FIFO and command queue. During it the
 port drives ``link_tx`` low, its receiver takes nothing, the router treats
 the port as unlocked and sends it nothing, and K-group requests to the port
-are dropped. The port comes out of it sending idle on its old bit grid, and a character that arrives in the
-first cycle after it is sampled normally. The receiver's synchronizer runs
+are dropped. ``link_tx`` falls in the first cycle of the reset, off the bit
+grid if need be, and the port comes out of it on its old grid, sending idle.
+A character that arrives in the first cycle after the reset is sampled
+normally. The receiver's synchronizer runs
 through the reset, so a character whose first bit arrived in the last 12
 cycles of the reset may also be decoded. The port's counters
 are kept, and the lock it drops is not counted in ``LOCK_LOSS``. The write that starts a soft link reset of the port its command

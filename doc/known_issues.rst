@@ -265,8 +265,8 @@ test reaches.
        draining, while it checks the drops.
    * - The 4,096-cycle spacing of FIFO_OVERFLOW reports and ``PKT_IN`` of the
        overflowing port are not checked.
-     - The specification does not say whether a packet dropped at a full
-       queue counts as received.
+     - ``tile_queue_overflow`` checks ``FIFO_OVERFLOW`` and the sum of the
+       reports' counts only.
    * - ``PKT_IN`` and ``PKT_OUT`` are checked exactly only on a quiet tile
        with one command at a time, ``KCHAR_OUT`` only against a bound of one
        flow-control character per 128 characters, and ``XOFF_TIME`` is seen
