@@ -488,7 +488,8 @@ module nbk_timing_design_tb;
     end
 
     // Periodic trigger: low bits for a power of two, else a count restarted
-    // at every firing and at every sync load (reset counts as a firing)
+    // at every firing of either kind and at every sync load (reset counts as
+    // a firing)
     power_of_two = (period & (period - 1)) == 0;
     count_due    = 1'b0;
     if (force_reload) next_force = cycle - 1 + int'(period);
@@ -499,6 +500,8 @@ module nbk_timing_design_tb;
       next_force = cycle + int'(period);
     end else if (cycle == next_force) begin
       count_due    = 1'b1;
+      force_reload = 1'b1;
+    end else if (power_of_two && (model_now & (period - 1)) == 0) begin
       force_reload = 1'b1;
     end
     force_expected = src_periodic && (cycle != release_cycle) &&
