@@ -10,6 +10,10 @@ module nbk_builder_tb;
   localparam int REPORT_EVENTS = 32;
   localparam int FAILOVER = 9;
 
+  // Error counts, one field a class
+  localparam int EVENT_W = NBK_ERR_EVENT_W;
+  logic [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] err_count = '0;
+
   // Why a lane record and a stage record did not pair
   typedef enum int {
     WHY_PAIRED,
@@ -110,7 +114,6 @@ module nbk_builder_tb;
   logic        s_reply_hold_mark = 1'b0;
   logic [15:0] err_valid = '0;
   logic [95:0] err_source = '0;
-  logic [47:0] err_count = '0;
   logic        m_pkt_valid;
   logic        m_pkt_ready = 1'b0;
   logic [63:0] m_pkt_data;
@@ -751,7 +754,7 @@ module nbk_builder_tb;
       if (!error_pending[c]) error_first[c] = err_source[6*c+:6];
       if (!error_pending[c] && c == 4 && !reported[c]) error_first_seen = err_source[6*c+:6];
       error_pending[c] = 1;
-      error_total[c]   = error_total[c] + int'(err_count[3*c+:3]);
+      error_total[c]   = error_total[c] + int'(err_count[EVENT_W*c+:EVENT_W]);
       if (error_total[c] > 32'hFFFF) error_total[c] = 32'hFFFF;
     end
   endfunction
@@ -872,8 +875,8 @@ module nbk_builder_tb;
     error_next = '0;
     for (int c = 0; c < 16; c++) begin
       if (error_classes[c] && $urandom_range(999) < error_percent) err_valid[c] = 1;
-      err_source[6*c+:6] = 6'($urandom);
-      err_count[3*c+:3]  = 3'($urandom_range(7, 1));
+      err_source[6*c+:6]            = 6'($urandom);
+      err_count[EVENT_W*c+:EVENT_W] = EVENT_W'($urandom_range(7, 1));
     end
 
     reference_cut = cut_next || (cut_percent > 0 && $urandom_range(999) < cut_percent);

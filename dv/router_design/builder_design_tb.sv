@@ -7,6 +7,10 @@ module nbk_builder_design_tb;
   `include "nbk_tb.svh"
   `include "nbk_defs.vh"
 
+  // Error counts, one field a class
+  localparam int EVENT_W = NBK_ERR_EVENT_W;
+  logic [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] err_count = '0;
+
   typedef struct packed {
     logic [63:0] data;
     logic [1:0]  kind;
@@ -37,7 +41,6 @@ module nbk_builder_design_tb;
   logic        s_reply_hold_mark = 1'b0;
   logic [15:0] err_valid = '0;
   logic [95:0] err_source = '0;
-  logic [47:0] err_count = '0;
   logic        m_pkt_valid;
   logic        m_pkt_ready = 1'b0;
   logic [63:0] m_pkt_data;
@@ -271,9 +274,9 @@ module nbk_builder_design_tb;
         end else if (event_out && model_events[index] < HOLDOFF_PACKETS) begin
           model_events[index]++;
         end
-        if (err_valid[index] && err_count[index*3+:3] != 0) begin
+        if (err_valid[index] && err_count[index*EVENT_W+:EVENT_W] != 0) begin
           if (total == 0) model_source[index] = err_source[index*6+:6];
-          total = total + int'(err_count[index*3+:3]);
+          total = total + int'(err_count[index*EVENT_W+:EVENT_W]);
         end
         model_count[index] = total > 16'hFFFF ? 16'hFFFF : 16'(total);
       end
@@ -391,10 +394,10 @@ module nbk_builder_design_tb;
   endtask
 
   task automatic raise_error(input logic [3:0] error_class, input logic [5:0] source,
-                             input logic [2:0] count);
-    err_valid[error_class]       = 1'b1;
-    err_source[error_class*6+:6] = source;
-    err_count[error_class*3+:3]  = count;
+                             input int count);
+    err_valid[error_class]                  = 1'b1;
+    err_source[error_class*6+:6]            = source;
+    err_count[error_class*EVENT_W+:EVENT_W] = EVENT_W'(count);
     cycles(1);
     err_valid[error_class] = 1'b0;
   endtask
@@ -449,7 +452,7 @@ module nbk_builder_design_tb;
     logic [40:0] reply = {NBK_REG_MODE, 32'h4, 1'b0};
     m_pkt_ready = 1'b0;
     send_event(NBK_KIND_HIT, hit);
-    raise_error(NBK_ERR_CODE, 6'd2, 3'd1);
+    raise_error(NBK_ERR_CODE, 6'd2, 1);
     send_reply(reply, 1'b0, 2'd0, 1'b0);
     cycles(3);
     m_pkt_ready = 1'b1;
@@ -471,7 +474,7 @@ module nbk_builder_design_tb;
     expect_packet(make_packet(NBK_KIND_HIT, hit), NBK_KIND_HIT, "event after the reply");
     // and so does it hold back an error report
     m_pkt_ready = 1'b0;
-    raise_error(NBK_ERR_FIELD_CRC, 6'd1, 3'd2);
+    raise_error(NBK_ERR_FIELD_CRC, 6'd1, 2);
     cycles(2);
     s_reply_valid = 1'b1;
     m_pkt_ready   = 1'b1;
@@ -489,16 +492,16 @@ module nbk_builder_design_tb;
     longint  first_cycle;
     m_pkt_ready = 1'b1;
     seen.delete();
-    raise_error(NBK_ERR_PACKET_CRC, 6'd2, 3'd3);
+    raise_error(NBK_ERR_PACKET_CRC, 6'd2, 3);
     expect_packet(make_report(NBK_ERR_PACKET_CRC, 6'd2, 16'd3), NBK_KIND_CTRL, "first report");
     first_cycle = last_cycle;
-    raise_error(NBK_ERR_PACKET_CRC, 6'd1, 3'd2);
+    raise_error(NBK_ERR_PACKET_CRC, 6'd1, 2);
     for (int index = 0; index < 10; index++) begin
-      raise_error(NBK_ERR_PACKET_CRC, 6'd3, 3'd7);
+      raise_error(NBK_ERR_PACKET_CRC, 6'd3, 7);
       cycles(50);
     end
     // Other classes are not held back by it
-    raise_error(NBK_ERR_HOP_KILL, 6'd0, 3'd1);
+    raise_error(NBK_ERR_HOP_KILL, 6'd0, 1);
     expect_packet(make_report(NBK_ERR_HOP_KILL, 6'd0, 16'd1), NBK_KIND_CTRL, "other class");
     while (seen.size() == 0 && cycle_count < first_cycle + 64'(2 * NBK_ERR_HOLDOFF_CYCLES))
       cycles(1);
@@ -513,14 +516,14 @@ module nbk_builder_design_tb;
     end
 
     // Saturation at FFFF while held off
-    raise_error(NBK_ERR_PRBS, 6'd5, 3'd1);
+    raise_error(NBK_ERR_PRBS, 6'd5, 1);
     expect_packet(make_report(NBK_ERR_PRBS, 6'd5, 16'd1), NBK_KIND_CTRL, "PRBS first report");
     // A lower class waits with it while the PRBS count runs up
     m_pkt_ready = 1'b0;
-    raise_error(NBK_ERR_LOCK_LOST, 6'd9, 3'd1);
-    err_valid[NBK_ERR_PRBS]       = 1'b1;
-    err_source[NBK_ERR_PRBS*6+:6] = 6'd6;
-    err_count[NBK_ERR_PRBS*3+:3]  = 3'd7;
+    raise_error(NBK_ERR_LOCK_LOST, 6'd9, 1);
+    err_valid[NBK_ERR_PRBS]                  = 1'b1;
+    err_source[NBK_ERR_PRBS*6+:6]            = 6'd6;
+    err_count[NBK_ERR_PRBS*EVENT_W+:EVENT_W] = 7;
     cycles(9400);
     err_valid[NBK_ERR_PRBS] = 1'b0;
     m_pkt_ready             = 1'b1;
@@ -528,10 +531,10 @@ module nbk_builder_design_tb;
     expect_packet(make_report(NBK_ERR_PRBS, 6'd6, 16'hFFFF), NBK_KIND_CTRL, "saturated count");
 
     // FAILOVER has no hold-off
-    raise_error(NBK_ERR_FAILOVER, 6'd1, 3'd1);
+    raise_error(NBK_ERR_FAILOVER, 6'd1, 1);
     expect_packet(make_report(NBK_ERR_FAILOVER, 6'd1, 16'd1), NBK_KIND_CTRL, "FAILOVER report");
     cycles(20);
-    raise_error(NBK_ERR_FAILOVER, 6'd2, 3'd1);
+    raise_error(NBK_ERR_FAILOVER, 6'd2, 1);
     expect_packet(make_report(NBK_ERR_FAILOVER, 6'd2, 16'd1), NBK_KIND_CTRL, "FAILOVER again");
     cycles(10);
     `NBK_CHECK_EQ(seen.size(), 0, "no extra reports");
@@ -606,9 +609,9 @@ module nbk_builder_design_tb;
 
     for (int index = 0; index < 16; index++) begin
       if (errors_on[index]) begin
-        err_valid[index]       = errors_full || $urandom_range(1, 0) != 0;
-        err_count[index*3+:3]  = errors_full ? 3'd7 : 3'($urandom_range(7, 1));
-        err_source[index*6+:6] = 6'($urandom_range(63, 0));
+        err_valid[index]                  = errors_full || $urandom_range(1, 0) != 0;
+        err_count[index*EVENT_W+:EVENT_W] = errors_full ? 7 : EVENT_W'($urandom_range(7, 1));
+        err_source[index*6+:6]            = 6'($urandom_range(63, 0));
       end
     end
   end
@@ -654,12 +657,12 @@ module nbk_builder_design_tb;
     // FAILOVER right after a BUFFER_DROP report
     index = seen.size();
     while (report_class(seen[seen.size()-1]) != int'(NBK_ERR_BUFFER_DROP)) cycles(1);
-    raise_error(NBK_ERR_FAILOVER, 6'd2, 3'd1);
+    raise_error(NBK_ERR_FAILOVER, 6'd2, 1);
     index = seen.size();
     wait_packets(index + 1);
     `NBK_CHECK_EQ(report_class(seen[index]), int'(NBK_ERR_FAILOVER), "FAILOVER next");
     cycles(20);
-    raise_error(NBK_ERR_FAILOVER, 6'd3, 3'd2);
+    raise_error(NBK_ERR_FAILOVER, 6'd3, 2);
     index = seen.size();
     wait_packets(index + 1);
     `NBK_CHECK_EQ(report_class(seen[index]), int'(NBK_ERR_FAILOVER), "FAILOVER again");
@@ -1106,17 +1109,17 @@ module nbk_builder_design_tb;
     m_pkt_ready  = 1'b1;
     mode_delta   = 1'b1;
     seen.delete();
-    raise_error(NBK_ERR_HOP_KILL, 6'd1, 3'd1);
+    raise_error(NBK_ERR_HOP_KILL, 6'd1, 1);
     expect_packet(make_report(NBK_ERR_HOP_KILL, 6'd1, 16'd1), NBK_KIND_CTRL, "first report");
     cycles(NBK_ERR_HOLDOFF_CYCLES + 10);
-    s_evt_valid                       = 1'b1;
-    s_evt_kind                        = record.kind;
-    s_evt_body                        = record.body;
-    s_evt_fine                        = record.fine;
-    s_evt_q                           = record.q;
-    err_valid[NBK_ERR_HOP_KILL]       = 1'b1;
-    err_source[NBK_ERR_HOP_KILL*6+:6] = 6'd2;
-    err_count[NBK_ERR_HOP_KILL*3+:3]  = 3'd1;
+    s_evt_valid                                  = 1'b1;
+    s_evt_kind                                   = record.kind;
+    s_evt_body                                   = record.body;
+    s_evt_fine                                   = record.fine;
+    s_evt_q                                      = record.q;
+    err_valid[NBK_ERR_HOP_KILL]                  = 1'b1;
+    err_source[NBK_ERR_HOP_KILL*6+:6]            = 6'd2;
+    err_count[NBK_ERR_HOP_KILL*EVENT_W+:EVENT_W] = 1;
     `NBK_CHECK(s_evt_ready, "stage empty");
     cycles(1);
     s_evt_valid                 = 1'b0;

@@ -239,6 +239,10 @@ localparam [3:0] NBK_ERR_PRBS = 4'd13;
 localparam [3:0] NBK_ERR_PACKET_ABORT = 4'd14;
 localparam [3:0] NBK_ERR_TRIGGER = 4'd15;
 localparam integer NBK_ERR_HOLDOFF_CYCLES = 4096;
+// Most events of one class in one cycle, RUN_SATURATED from every channel
+// and the hit buffer
+localparam integer NBK_ERR_EVENT_MAX = NBK_NUM_CHANNELS + 1;
+localparam integer NBK_ERR_EVENT_W = $clog2(NBK_ERR_EVENT_MAX + 1);
 
 // Channel FIFO entry
 localparam integer NBK_ENT_COUNT_LO = 0;

@@ -10,9 +10,9 @@ module nbk_error_limiter (
     input wire clk,
     input wire rst,
 
-    input wire [15:0] err_valid,
-    input wire [95:0] err_source,
-    input wire [47:0] err_count,
+    input wire [ 15:0] err_valid,
+    input wire [ 95:0] err_source,
+    input wire [111:0] err_count,
 
     input wire event_sent,
     input wire event_waiting,
@@ -33,7 +33,7 @@ module nbk_error_limiter (
   localparam integer CLASSES = NBK_NUM_ERR_CLASSES;
   localparam integer TIMER_W = $clog2(NBK_ERR_HOLDOFF_CYCLES);
   localparam integer SENT_W = $clog2(EVENT_HOLDOFF) + 1;
-  localparam integer EVENT_W = 3;
+  localparam integer EVENT_W = NBK_ERR_EVENT_W;
   localparam integer HOLDOFF_LAST = NBK_ERR_HOLDOFF_CYCLES - 1;
   localparam [TIMER_W-1:0] TIMER_START = HOLDOFF_LAST[TIMER_W-1:0];
   localparam [SENT_W-1:0] SENT_DONE = EVENT_HOLDOFF[SENT_W-1:0];

@@ -28,9 +28,9 @@ module nbk_packet_builder (
     input  wire [ 1:0] s_reply_port,
     input  wire        s_reply_hold_mark,
 
-    input wire [15:0] err_valid,
-    input wire [95:0] err_source,
-    input wire [47:0] err_count,
+    input wire [ 15:0] err_valid,
+    input wire [ 95:0] err_source,
+    input wire [111:0] err_count,
 
     output wire        m_pkt_valid,
     input  wire        m_pkt_ready,

@@ -1,28 +1,28 @@
 // Assertions for nbk_packet_builder
 module nbk_packet_builder_checker (
-    input logic        clk,
-    input logic        rst,
-    input logic        s_reply_valid,
-    input logic        reply_valid_reg,
-    input logic        m_pkt_valid,
-    input logic        m_pkt_ready,
-    input logic [63:0] m_pkt_data,
-    input logic [ 1:0] m_pkt_kind,
-    input logic        s_evt_valid,
-    input logic        s_evt_ready,
-    input logic [ 1:0] s_evt_kind,
-    input logic [43:0] s_evt_body,
-    input logic        s_evt_fine,
-    input logic [ 1:0] s_evt_q,
-    input logic        event_valid_reg,
-    input logic        event_pair_reg,
-    input logic        stage_valid_reg,
-    input logic        sent_event,
-    input logic        mode_delta,
-    input logic        reference_cut,
-    input logic [15:0] err_valid,
-    input logic [95:0] err_source,
-    input logic [47:0] err_count
+    input logic         clk,
+    input logic         rst,
+    input logic         s_reply_valid,
+    input logic         reply_valid_reg,
+    input logic         m_pkt_valid,
+    input logic         m_pkt_ready,
+    input logic [ 63:0] m_pkt_data,
+    input logic [  1:0] m_pkt_kind,
+    input logic         s_evt_valid,
+    input logic         s_evt_ready,
+    input logic [  1:0] s_evt_kind,
+    input logic [ 43:0] s_evt_body,
+    input logic         s_evt_fine,
+    input logic [  1:0] s_evt_q,
+    input logic         event_valid_reg,
+    input logic         event_pair_reg,
+    input logic         stage_valid_reg,
+    input logic         sent_event,
+    input logic         mode_delta,
+    input logic         reference_cut,
+    input logic [ 15:0] err_valid,
+    input logic [ 95:0] err_source,
+    input logic [111:0] err_count
 );
 
   // Nothing is checked before the first reset edge, because the state
@@ -67,6 +67,7 @@ module nbk_packet_builder_checker (
 
   // Report limit, modelled from the error inputs and the packets that leave
   localparam int HOLDOFF_PACKETS = 32;
+  localparam int EVENT_W = NBK_ERR_EVENT_W;
 
   logic [15:0] count_model[NBK_NUM_ERR_CLASSES];
   logic [5:0] source_model[NBK_NUM_ERR_CLASSES];
@@ -103,9 +104,9 @@ module nbk_packet_builder_checker (
       events_since <= '{default: HOLDOFF_PACKETS};
     end else begin
       for (int index = 0; index < NBK_NUM_ERR_CLASSES; index++) begin
-        automatic logic       reported = report_out && out_class == 4'(index);
-        automatic logic [2:0] events = err_valid[index] ? err_count[index*3+:3] : 3'd0;
-        automatic int         total = (reported ? 0 : int'(count_model[index])) + int'(events);
+        automatic logic reported = report_out && out_class == 4'(index);
+        automatic int   events = err_valid[index] ? int'(err_count[index*EVENT_W+:EVENT_W]) : 0;
+        automatic int   total = (reported ? 0 : int'(count_model[index])) + events;
         count_model[index] <= total > 16'hFFFF ? 16'hFFFF : 16'(total);
         if (events != 0 && (reported || count_model[index] == '0)) begin
           source_model[index] <= err_source[index*6+:6];

@@ -28,7 +28,6 @@ module nbk_chip #(
   localparam integer CMDQ_LEVEL_W = 3;
   localparam integer BUFFER_LEVEL_W = NBK_BUFFER_ADDR_W + 1;
   localparam integer LOOP_CHAR_W = 9;
-  localparam integer ERR_COUNT_W = 3;
   localparam integer REPLY_PAYLOAD_W = NBK_PKT_SUB_LO - NBK_PKT_CRC_HI - 1;
 
   genvar port;
@@ -164,7 +163,7 @@ module nbk_chip #(
   wire                                            reference_cut;
   wire [                 NBK_NUM_ERR_CLASSES-1:0] err_valid;
   wire [NBK_NUM_ERR_CLASSES*NBK_ERR_SOURCE_W-1:0] err_source;
-  wire [     NBK_NUM_ERR_CLASSES*ERR_COUNT_W-1:0] err_count;
+  wire [ NBK_NUM_ERR_CLASSES*NBK_ERR_EVENT_W-1:0] err_count;
 
   // Configuration
   wire                                            reply_valid;

@@ -1,7 +1,7 @@
 // Error events of every unit, gathered into one report request per class
 // for the packet builder. Each class gives the source of its lowest event
-// and the number of its events in the cycle (saturating at 7), registered
-// once. FAILOVER is left out because the router builds that report itself.
+// and the exact number of its events in the cycle, registered once. FAILOVER
+// is left out because the router builds that report itself.
 module nbk_error_collect #(
     parameter integer NUM_CHANNELS = 64
 ) (
@@ -34,16 +34,16 @@ module nbk_error_collect #(
     input wire [3:0] abort_event,
 
     // To the packet builder
-    output wire [15:0] err_valid,
-    output wire [95:0] err_source,
-    output wire [47:0] err_count
+    output wire [ 15:0] err_valid,
+    output wire [ 95:0] err_source,
+    output wire [111:0] err_count
 );
 
   `include "nbk_defs.vh"
 
   localparam integer CLASSES = NBK_NUM_ERR_CLASSES;
   localparam integer SOURCE_W = NBK_ERR_SOURCE_W;
-  localparam integer COUNT_W = 3;
+  localparam integer COUNT_W = NBK_ERR_EVENT_W;
   localparam integer INDEX_W = 8;
   localparam [SOURCE_W-1:0] BUFFER_SOURCE = {SOURCE_W{1'b1}};
   localparam [SOURCE_W-1:0] NO_SOURCE = {SOURCE_W{1'b0}};

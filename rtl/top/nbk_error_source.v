@@ -1,7 +1,8 @@
 // Events of one error class in one cycle: whether any fired, the index of
-// the lowest one and how many fired, saturating at the largest count. Both
-// are balanced trees over the events, kept in heap order (node n has the
-// children 2n + 1 and 2n + 2, the leaves follow the last inner node).
+// the lowest one and how many fired. Both are balanced trees over the
+// events, kept in heap order (node n has the children 2n + 1 and 2n + 2, the
+// leaves follow the last inner node). COUNT_W must hold WIDTH, because the
+// count is not saturated.
 module nbk_error_source #(
     parameter integer WIDTH   = 64,
     parameter integer INDEX_W = 7,
@@ -16,8 +17,7 @@ module nbk_error_source #(
   localparam integer LEAVES = (WIDTH > 1) ? (1 << $clog2(WIDTH)) : 2;
   localparam integer INNER = LEAVES - 1;
   localparam integer TREE_W = $clog2(LEAVES + 1);
-  localparam integer SUM_W = (TREE_W > COUNT_W) ? TREE_W : COUNT_W + 1;
-  localparam [SUM_W-1:0] COUNT_MAX = {{(SUM_W - COUNT_W) {1'b0}}, {COUNT_W{1'b1}}};
+  localparam integer SUM_W = (TREE_W > COUNT_W) ? TREE_W : COUNT_W;
 
   wire [  SUM_W-1:0] node_sum  [0:INNER+LEAVES-1];
   wire               node_any  [0:INNER+LEAVES-1];
@@ -45,6 +45,6 @@ module nbk_error_source #(
 
   assign any   = node_any[0];
   assign first = node_first[0];
-  assign count = (node_sum[0] > COUNT_MAX) ? COUNT_MAX[COUNT_W-1:0] : node_sum[0][COUNT_W-1:0];
+  assign count = node_sum[0][COUNT_W-1:0];
 
 endmodule
