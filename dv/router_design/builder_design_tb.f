@@ -1,5 +1,7 @@
 -f rtl/common.f
 -f rtl/router.f
+rtl/top/nbk_error_source.v
+rtl/top/nbk_error_collect.v
 -f dv/common/checkers.f
 rtl/router/nbk_router_checker.sv
 rtl/router/nbk_router_port_checker.sv

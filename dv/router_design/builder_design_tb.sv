@@ -1,6 +1,5 @@
-// Packet builder tests: packet fields and CRC, fine-time hit layouts, reply
-// and error priority, the error report limit and delta-coded pairs against a
-// cycle-by-cycle model
+// Packet builder tests against a cycle-by-cycle model, with the error
+// collector in front of it for the event counts
 module nbk_builder_design_tb;
 
   import nbk_tb_pkg::*;
@@ -49,6 +48,106 @@ module nbk_builder_design_tb;
   logic [ 1:0] m_pkt_port;
   logic        m_pkt_hold_mark;
 
+  // Error events of one cycle at the collectors' inputs
+  typedef struct packed {
+    logic [NBK_NUM_CHANNELS-1:0] timeout;
+    logic [NBK_NUM_CHANNELS-1:0] late_done;
+    logic [NBK_NUM_CHANNELS-1:0] channel_drop;
+    logic [NBK_NUM_CHANNELS-1:0] channel_run;
+    logic                        buffer_drop;
+    logic                        buffer_run;
+    logic                        stale;
+    logic                        trigger_late;
+    logic                        trigger_busy;
+    logic                        trigger_missed;
+    logic [3:0]                  crc;
+    logic [3:0]                  field;
+    logic [3:0]                  code;
+    logic [3:0]                  disparity;
+    logic [3:0]                  hop_kill;
+    logic [3:0]                  lock_lost;
+    logic [3:0]                  fifo_overflow;
+    logic [3:0]                  prbs;
+    logic [3:0]                  packet_abort;
+  } events_t;
+
+  localparam int SMALL_CHANNELS = 8;
+
+  events_t                                   events = '0;
+  bit                                        use_collect = 0;
+
+  logic    [                           15:0] collect_valid;
+  logic    [                           95:0] collect_source;
+  logic    [                           15:0] small_valid;
+  logic    [                           95:0] small_source;
+
+  logic    [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] collect_count;
+  logic    [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] small_count;
+
+  // The full build feeds the builder, the 8-channel one is checked alone
+  nbk_error_collect #(
+      .NUM_CHANNELS(NBK_NUM_CHANNELS)
+  ) u_collect (
+      .clk                    (clk),
+      .rst                    (rst),
+      .ch_timeout_event       (events.timeout),
+      .ch_late_done_event     (events.late_done),
+      .ch_drop_event          (events.channel_drop),
+      .ch_run_saturated_event (events.channel_run),
+      .buf_drop_event         (events.buffer_drop),
+      .buf_run_saturated_event(events.buffer_run),
+      .stale_event            (events.stale),
+      .trig_late_event        (events.trigger_late),
+      .trig_busy_event        (events.trigger_busy),
+      .trig_missed_event      (events.trigger_missed),
+      .crc_error_event        (events.crc),
+      .field_error_event      (events.field),
+      .code_error_event       (events.code),
+      .disp_error_event       (events.disparity),
+      .hop_kill_event         (events.hop_kill),
+      .lock_lost_event        (events.lock_lost),
+      .fifo_overflow_event    (events.fifo_overflow),
+      .prbs_error_event       (events.prbs),
+      .abort_event            (events.packet_abort),
+      .err_valid              (collect_valid),
+      .err_source             (collect_source),
+      .err_count              (collect_count)
+  );
+
+  nbk_error_collect #(
+      .NUM_CHANNELS(SMALL_CHANNELS)
+  ) u_collect_small (
+      .clk                    (clk),
+      .rst                    (rst),
+      .ch_timeout_event       (events.timeout[SMALL_CHANNELS-1:0]),
+      .ch_late_done_event     (events.late_done[SMALL_CHANNELS-1:0]),
+      .ch_drop_event          (events.channel_drop[SMALL_CHANNELS-1:0]),
+      .ch_run_saturated_event (events.channel_run[SMALL_CHANNELS-1:0]),
+      .buf_drop_event         (events.buffer_drop),
+      .buf_run_saturated_event(events.buffer_run),
+      .stale_event            (events.stale),
+      .trig_late_event        (events.trigger_late),
+      .trig_busy_event        (events.trigger_busy),
+      .trig_missed_event      (events.trigger_missed),
+      .crc_error_event        (events.crc),
+      .field_error_event      (events.field),
+      .code_error_event       (events.code),
+      .disp_error_event       (events.disparity),
+      .hop_kill_event         (events.hop_kill),
+      .lock_lost_event        (events.lock_lost),
+      .fifo_overflow_event    (events.fifo_overflow),
+      .prbs_error_event       (events.prbs),
+      .abort_event            (events.packet_abort),
+      .err_valid              (small_valid),
+      .err_source             (small_source),
+      .err_count              (small_count)
+  );
+
+  // Builder inputs
+  wire [15:0] builder_err_valid = use_collect ? collect_valid : err_valid;
+  wire [95:0] builder_err_source = use_collect ? collect_source : err_source;
+  wire [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] builder_err_count = use_collect ? collect_count : err_count;
+
   nbk_packet_builder dut (
       .clk               (clk),
       .rst               (rst),
@@ -67,9 +166,9 @@ module nbk_builder_design_tb;
       .s_reply_port_valid(s_reply_port_valid),
       .s_reply_port      (s_reply_port),
       .s_reply_hold_mark (s_reply_hold_mark),
-      .err_valid         (err_valid),
-      .err_source        (err_source),
-      .err_count         (err_count),
+      .err_valid         (builder_err_valid),
+      .err_source        (builder_err_source),
+      .err_count         (builder_err_count),
       .m_pkt_valid       (m_pkt_valid),
       .m_pkt_ready       (m_pkt_ready),
       .m_pkt_data        (m_pkt_data),
@@ -274,9 +373,9 @@ module nbk_builder_design_tb;
         end else if (event_out && model_events[index] < HOLDOFF_PACKETS) begin
           model_events[index]++;
         end
-        if (err_valid[index] && err_count[index*EVENT_W+:EVENT_W] != 0) begin
-          if (total == 0) model_source[index] = err_source[index*6+:6];
-          total = total + int'(err_count[index*EVENT_W+:EVENT_W]);
+        if (builder_err_valid[index] && builder_err_count[index*EVENT_W+:EVENT_W] != 0) begin
+          if (total == 0) model_source[index] = builder_err_source[index*6+:6];
+          total = total + int'(builder_err_count[index*EVENT_W+:EVENT_W]);
         end
         model_count[index] = total > 16'hFFFF ? 16'hFFFF : 16'(total);
       end
@@ -1202,6 +1301,217 @@ module nbk_builder_design_tb;
     seen.delete();
   endtask
 
+  // Error collector model
+  typedef struct {
+    bit valid;
+    int count;
+    int source;
+  } request_t;
+
+  function automatic request_t lowest_of(input logic [NBK_NUM_CHANNELS-1:0] bits, input int width);
+    request_t request = '{valid: 0, count: 0, source: 0};
+    for (int index = width - 1; index >= 0; index--) begin
+      if (bits[index]) begin
+        request.valid  = 1;
+        request.count  = request.count + 1;
+        request.source = index;
+      end
+    end
+    return request;
+  endfunction
+
+  function automatic request_t joined(input request_t first, input request_t second);
+    request_t request;
+    request.valid  = first.valid || second.valid;
+    request.count  = first.count + second.count;
+    request.source = first.valid ? first.source : second.source;
+    return request;
+  endfunction
+
+  function automatic request_t expected_request(input events_t cycle_events, input int error_class,
+                                                input int channels);
+    request_t request = '{valid: 0, count: 0, source: 0};
+    request_t buffer;
+    request_t disparity;
+    case (4'(error_class))
+      NBK_ERR_CONV_TIMEOUT:  request = lowest_of(cycle_events.timeout, channels);
+      NBK_ERR_LATE_DONE:     request = lowest_of(cycle_events.late_done, channels);
+      NBK_ERR_CHANNEL_DROP:  request = lowest_of(cycle_events.channel_drop, channels);
+      NBK_ERR_BUFFER_DROP:   request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.buffer_drop), 1);
+      NBK_ERR_PACKET_CRC:    request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.crc), 4);
+      NBK_ERR_FIELD_CRC:     request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.field), 4);
+      NBK_ERR_CODE: begin
+        request   = lowest_of(NBK_NUM_CHANNELS'(cycle_events.code), 4);
+        disparity = lowest_of(NBK_NUM_CHANNELS'(cycle_events.disparity), 4);
+        request   = joined(request, disparity);
+      end
+      NBK_ERR_HOP_KILL:      request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.hop_kill), 4);
+      NBK_ERR_LOCK_LOST:     request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.lock_lost), 4);
+      NBK_ERR_FIFO_OVERFLOW: request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.fifo_overflow), 4);
+      NBK_ERR_STALE_EPOCH:   request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.stale), 1);
+      NBK_ERR_RUN_SATURATED: begin
+        buffer        = lowest_of(NBK_NUM_CHANNELS'(cycle_events.buffer_run), 1);
+        buffer.source = 63;
+        request       = joined(lowest_of(cycle_events.channel_run, channels), buffer);
+      end
+      NBK_ERR_PRBS:          request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.prbs), 4);
+      NBK_ERR_PACKET_ABORT:  request = lowest_of(NBK_NUM_CHANNELS'(cycle_events.packet_abort), 4);
+      NBK_ERR_TRIGGER: begin
+        request = lowest_of(
+            NBK_NUM_CHANNELS'({
+              cycle_events.trigger_missed, cycle_events.trigger_busy, cycle_events.trigger_late
+            }),
+            3
+        );
+        request.source = 0;
+      end
+      default:               ;
+    endcase
+    return request;
+  endfunction
+
+  function automatic void check_request(
+      input string build, input int error_class, input request_t expected, input logic [15:0] valid,
+      input logic [95:0] source, input logic [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] count);
+    `NBK_CHECK_EQ(valid[error_class], 1'(expected.valid), $sformatf(
+                  "%s, class %0d valid", build, error_class));
+    `NBK_CHECK_EQ(int'(count[error_class*EVENT_W+:EVENT_W]), expected.count, $sformatf(
+                  "%s, class %0d count", build, error_class));
+    if (expected.valid)
+      `NBK_CHECK_EQ(int'(source[error_class*6+:6]), expected.source, $sformatf(
+                    "%s, class %0d source", build, error_class));
+  endfunction
+
+  // Both collectors against the model, one cycle after the events. The model
+  // runs only in the event count test because it would slow the long ones.
+  request_t expect_full      [16];
+  request_t expect_small     [16];
+  bit       expect_known = 0;
+  int       driven           [16];
+
+  always @(posedge clk) begin
+    if (rst || !use_collect) begin
+      expect_known = 0;
+    end else begin
+      for (int index = 0; index < 16; index++) begin
+        if (expect_known) begin
+          check_request("64 channels", index, expect_full[index], collect_valid, collect_source,
+                        collect_count);
+          check_request("8 channels", index, expect_small[index], small_valid, small_source,
+                        small_count);
+        end
+        expect_full[index]  = expected_request(events, index, NBK_NUM_CHANNELS);
+        expect_small[index] = expected_request(events, index, SMALL_CHANNELS);
+        driven[index]       = driven[index] + expect_full[index].count;
+      end
+      expect_known = 1;
+    end
+  end
+
+  function automatic logic [NBK_NUM_CHANNELS-1:0] random_bits();
+    int choice = $urandom_range(3, 0);
+    if (choice == 0) return '0;
+    if (choice == 1) return '1;
+    return NBK_NUM_CHANNELS'({$urandom, $urandom});
+  endfunction
+
+  function automatic events_t random_events();
+    events_t result;
+    result.timeout        = random_bits();
+    result.late_done      = random_bits();
+    result.channel_drop   = random_bits();
+    result.channel_run    = random_bits();
+    result.buffer_drop    = 1'($urandom);
+    result.buffer_run     = 1'($urandom);
+    result.stale          = 1'($urandom);
+    result.trigger_late   = 1'($urandom);
+    result.trigger_busy   = 1'($urandom);
+    result.trigger_missed = 1'($urandom);
+    result.crc            = 4'(random_bits());
+    result.field          = 4'(random_bits());
+    result.code           = 4'(random_bits());
+    result.disparity      = 4'(random_bits());
+    result.hop_kill       = 4'(random_bits());
+    result.lock_lost      = 4'(random_bits());
+    result.fifo_overflow  = 4'(random_bits());
+    result.prbs           = 4'(random_bits());
+    result.packet_abort   = 4'(random_bits());
+    return result;
+  endfunction
+
+  // Many events of a class in one cycle, from the collector through the
+  // builder. The first cycle has 64 LATE_DONE, 64 CHANNEL_DROP, 59
+  // CONV_TIMEOUT, 65 RUN_SATURATED and 7 CODE among others, and every class
+  // reports it at once. Random cycles follow while every class is held off,
+  // and the reports must add up to what was driven.
+  task automatic phase_event_counts();
+    events_t  first = '1;
+    request_t first_request    [16];
+    int       reported         [16];
+    int       reports          [16];
+    int       error_class;
+    int       first_count;
+    int       first_source;
+    int       expected_reports;
+    m_pkt_ready = 1'b1;
+    use_collect = 1;
+    driven      = '{default: 0};
+    cycles(2);
+    seen.delete();
+
+    first.timeout[4:0] = '0;
+    first.code[0]      = 1'b0;
+    first.crc          = 4'b1100;
+    foreach (first_request[index])
+      first_request[index] = expected_request(first, index, NBK_NUM_CHANNELS);
+    events = first;
+    cycles(1);
+    events = '0;
+    cycles(40);
+    `NBK_CHECK_EQ(seen.size(), NBK_NUM_ERR_CLASSES - 1, "first reports");
+    foreach (seen[i]) begin
+      error_class = report_class(seen[i]);
+      `NBK_CHECK(error_class >= 0 && error_class != int'(NBK_ERR_FAILOVER), $sformatf(
+                 "packet %0d is a report of a collected class", i));
+      if (error_class < 0) continue;
+      first_count  = int'(seen[i].data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+      first_source = int'(seen[i].data[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]);
+      `NBK_CHECK_EQ(first_count, first_request[error_class].count, $sformatf(
+                    "class %0d first count", error_class));
+      `NBK_CHECK_EQ(first_source, first_request[error_class].source, $sformatf(
+                    "class %0d first source", error_class));
+    end
+
+    for (int cycle = 0; cycle < 400; cycle++) begin
+      events = random_events();
+      cycles(1);
+    end
+    events = '0;
+    cycles(NBK_ERR_HOLDOFF_CYCLES + 100);
+
+    reported = '{default: 0};
+    reports  = '{default: 0};
+    foreach (seen[i]) begin
+      error_class = report_class(seen[i]);
+      `NBK_CHECK(error_class >= 0, $sformatf("packet %0d is a report", i));
+      if (error_class < 0) continue;
+      reported[error_class] += int'(seen[i].data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO]);
+      reports[error_class]++;
+    end
+    for (int index = 0; index < 16; index++) begin
+      `NBK_CHECK_EQ(reported[index], driven[index], $sformatf("class %0d reported events", index));
+      expected_reports = int'(first_request[index].count > 0) +
+          int'(driven[index] > first_request[index].count);
+      `NBK_CHECK_EQ(reports[index], expected_reports, $sformatf("class %0d reports", index));
+    end
+    $display(
+        "event counts: LATE_DONE %0d in the first cycle, %0d in all, RUN_SATURATED %0d and %0d",
+        first_request[NBK_ERR_LATE_DONE].count, driven[NBK_ERR_LATE_DONE],
+        first_request[NBK_ERR_RUN_SATURATED].count, driven[NBK_ERR_RUN_SATURATED]);
+    use_collect = 0;
+    seen.delete();
+  endtask
+
   initial begin
     `NBK_CHECK_EQ(crc_bits({56'd0, 72'h313233343536373839}, 72), 8'hF4, "reference CRC");
     cycles(5);
@@ -1224,6 +1534,9 @@ module nbk_builder_design_tb;
       m_pkt_ready  = 1'b1;
       mode_delta   = 1'b1;
       phase_packets();
+    end else if ($test$plusargs("event_counts")) begin
+      void'($urandom(nbk_tb_pkg::tb_seed()));
+      phase_event_counts();
     end else if ($test$plusargs("limit")) begin
       void'($urandom(nbk_tb_pkg::tb_seed()));
       phase_backlog();

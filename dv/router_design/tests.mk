@@ -35,6 +35,10 @@ TESTS += builder_design_pairs
 TEST_builder_design_pairs_BENCH := builder_design
 TEST_builder_design_pairs_ARGS := +seed=5 +pairs +timeout=600000
 
+TESTS += builder_design_event_counts
+TEST_builder_design_event_counts_BENCH := builder_design
+TEST_builder_design_event_counts_ARGS := +seed=7 +event_counts +timeout=20000
+
 TESTS += router_design_marker_crc
 TEST_router_design_marker_crc_BENCH := router_design
 TEST_router_design_marker_crc_ARGS := +seed=11 +test=marker_crc +timeout=100000
