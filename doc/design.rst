@@ -156,18 +156,28 @@ router's ready is high, a reply first, then an error report, then an event.
 While a reply waits at the input nothing else leaves, so no packet can pass
 it.
 
-The error limiter inside the builder counts every class's events since its
-last report, saturating at FFFF, and keeps the source of the first one. It
-applies the report rule of the interface specification (section Error
-classes) with a 12-bit hold-off timer and a count of event packets, saturating
-at 32, for each class except FAILOVER. Both start as run out after reset. We
-take an event as waiting when the event lane is full or the matcher offers
-one, because the lane refills one cycle after it empties and a report must
-not slip into that gap. A report is not held in a lane of its own. It is built
-in the cycle it leaves, from the counters of the lowest class that may report,
-so the rule is decided in the cycle it applies to and no class waits behind a
-report that an arriving event has made ineligible. Events of the class that
-arrive in that cycle start its next count.
+The error collector gathers the error events of every unit into one request
+a class and cycle, with the exact number of events and the source of the
+lowest one, and registers it at its outputs. A class can have 65 events in
+one cycle (RUN_SATURATED from every channel and the hit buffer), so each
+count is ``NBK_ERR_EVENT_W`` = 7 bits at every channel count and
+``err_count`` carries 16 x 7 bits to the builder. A count is a balanced adder
+tree over the class's events. The deepest, at 64 channels, is six levels of
+adders growing from 2 to 7 bits over the channel events, and in RUN_SATURATED
+an increment by the hit buffer's event at the root.
+
+The error limiter inside the builder adds each cycle's counts to every class's
+events since its last report, saturating at FFFF, and keeps the source of the
+first one. It applies the report rule of the interface specification (section
+Error classes) with a 12-bit hold-off timer and a count of event packets,
+saturating at 32, for each class except FAILOVER. Both start as run out after
+reset. We take an event as waiting when the event lane is full or the matcher
+offers one, because the lane refills one cycle after it empties and a report
+must not slip into that gap. A report is not held in a lane of its own. It is
+built in the cycle it leaves, from the counters of the lowest class that may
+report, so the rule is decided in the cycle it applies to and no class waits
+behind a report that an arriving event has made ineligible. Events of the
+class that arrive in that cycle start its next count.
 
 For example, on a saturated 4 x 4 tile a chip gets about one packet per 5,760
 cycles at the root. A chip whose hit buffer overflows and whose buffer runs

@@ -987,6 +987,13 @@ both. The counters keep exact totals whatever the reports show. A report of
 class FAILOVER is held by neither condition. Before the first report of a
 class after reset both conditions count as met.
 
+Events of one class in the same cycle are all counted. For example, an
+``adc_done`` on every channel of a 64-channel chip while none of them converts
+adds 64 to LATE_DONE, and the LATE_DONE reports that follow add up to 64. The
+first of such events is that of the lowest channel or port, except that a
+code error goes before a disparity error in CODE and a channel goes before the
+hit buffer in RUN_SATURATED.
+
 Delta-coded stamps
 ------------------
 
