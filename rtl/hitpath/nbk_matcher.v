@@ -1,8 +1,8 @@
 // Trigger matcher: takes records from the hit buffer in order and decides one
 // a cycle. A record waits in stage 2 until its last stamp is older than
 // D = now - L - PRE - G, stage 3 compares it with all eight windows at once,
-// stage 4 picks the tag in ring order from the oldest live slot and stage 5
-// counts it and writes the output event. Triggers retire once the decided time,
+// stage 4 picks the matching trigger whose ID is the fewest steps after that of
+// the oldest live trigger, and stage 5 counts it and writes the output event. Triggers retire once the decided time,
 // the oldest of D, the oldest undecided record and the merge's low-water mark,
 // is past their window, so a summary always follows the hits it counts. A hit
 // stamped with fine time has only its first sample tagged, and its fine time
@@ -65,7 +65,6 @@ module nbk_matcher (
       NBK_RUN_SPAN_W;
 
   localparam [NBK_TIME_W-1:0] G_TICKS = NBK_G_CYCLES[NBK_TIME_W-1:0];
-  localparam [SLOTS-1:0] ALL_SLOTS = {SLOTS{1'b1}};
 
   input wire clk;
   input wire rst;
@@ -170,6 +169,7 @@ module nbk_matcher (
   wire [SLOTS*NBK_TIME_W-1:0] window_lo;
   wire [SLOTS*NBK_TIME_W-1:0] window_hi;
   wire [     SLOTS*SLOTS-1:0] older;
+  wire [     SLOTS*SLOTS-1:0] id_below;
   wire                        retire_valid;
   wire                        retire_take;
   wire [   NBK_TRIG_ID_W-1:0] retire_id;
@@ -213,6 +213,7 @@ module nbk_matcher (
       .window_lo          (window_lo),
       .window_hi          (window_hi),
       .older              (older),
+      .id_below           (id_below),
       .retire_valid       (retire_valid),
       .retire_id          (retire_id),
       .retire_hits        (retire_hits),
@@ -459,14 +460,13 @@ module nbk_matcher (
     end
   end
 
-  // The ring starts at the oldest slot whose window has not yet ended before
-  // this record, which is the oldest occupied slot once every trigger that
-  // ended earlier has retired
+  // IDs are counted from that of the oldest slot whose window has not yet
+  // ended before this record, which is the oldest occupied slot once every
+  // trigger that ended earlier has retired
   reg     [ SLOTS-1:0] s4_oldest_hot;
-  reg     [SLOT_W-1:0] s4_start;
-  reg     [SLOT_W-1:0] s4_pick;
   reg     [ SLOTS-1:0] s4_from_start;
-  reg     [ SLOTS-1:0] s4_candidates;
+  reg     [ SLOTS-1:0] s4_pick_hot;
+  reg     [SLOT_W-1:0] s4_pick;
 
   integer              slot;
   integer              other;
@@ -481,19 +481,34 @@ module nbk_matcher (
       end
     end
 
-    s4_start = {SLOT_W{1'b0}};
-    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (s4_oldest_hot[slot]) begin
-        s4_start = slot[SLOT_W-1:0];
+    // Slots whose ID is not below the start's
+    s4_from_start = {SLOTS{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      for (other = 0; other < SLOTS; other = other + 1) begin
+        if (s4_oldest_hot[other] && !id_below[SLOTS*slot+other]) begin
+          s4_from_start[slot] = 1'b1;
+        end
       end
     end
 
-    s4_from_start = s4_match_reg & (ALL_SLOTS << s4_start);
-    s4_candidates = (s4_from_start != {SLOTS{1'b0}}) ? s4_from_start : s4_match_reg;
-    s4_pick       = {SLOT_W{1'b0}};
-    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (s4_candidates[slot]) begin
-        s4_pick = slot[SLOT_W-1:0];
+    // The tag goes by ID distance mod 128 and not by slot, because missed IDs
+    // can spread the live IDs over more than eight, and then the two orders part.
+    // Slot i comes before slot j when an odd number of these hold: i from the
+    // start, j from the start, ID i below ID j.
+    s4_pick_hot = s4_match_reg;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      for (other = 0; other < SLOTS; other = other + 1) begin
+        if ((other != slot) && s4_match_reg[other] &&
+            (s4_from_start[other] ^ s4_from_start[slot] ^ id_below[SLOTS*other+slot])) begin
+          s4_pick_hot[slot] = 1'b0;
+        end
+      end
+    end
+
+    s4_pick = {SLOT_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (s4_pick_hot[slot]) begin
+        s4_pick = s4_pick | slot[SLOT_W-1:0];
       end
     end
   end

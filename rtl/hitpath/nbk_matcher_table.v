@@ -2,8 +2,9 @@
 // A new trigger is taken in the cycle after its pulse, or refused as late or
 // busy. Every new trigger is also passed on to the summary flags with the IDs
 // skipped since the last one, which are missed outside streaming mode. Each
-// slot's window edges are registered for the record pipeline, and a slot whose
-// window end is older than the decided time is offered for retirement.
+// slot's window edges and the order of the slots' IDs are registered for the
+// record pipeline, and a slot whose window end is older than the decided time
+// is offered for retirement.
 module nbk_matcher_table (
     clk,
     rst,
@@ -29,6 +30,7 @@ module nbk_matcher_table (
     window_lo,
     window_hi,
     older,
+    id_below,
     retire_valid,
     retire_id,
     retire_hits,
@@ -87,6 +89,7 @@ module nbk_matcher_table (
   output wire [SLOTS*NBK_TIME_W-1:0] window_lo;
   output wire [SLOTS*NBK_TIME_W-1:0] window_hi;
   output wire [SLOTS*SLOTS-1:0] older;
+  output wire [SLOTS*SLOTS-1:0] id_below;
 
   output wire retire_valid;
   output wire [NBK_TRIG_ID_W-1:0] retire_id;
@@ -257,6 +260,33 @@ module nbk_matcher_table (
       end
     end
   end
+
+  // id_below[SLOTS*i+j]: the ID in slot i is below the ID in slot j. The
+  // IDs of occupied slots differ, so one flop serves each pair.
+  genvar row;
+  genvar column;
+  generate
+    for (row = 0; row < SLOTS; row = row + 1) begin : g_order_row
+      for (column = 0; column < SLOTS; column = column + 1) begin : g_order
+        if (row < column) begin : g_pair
+          reg below_reg;
+
+          always @(posedge clk) begin
+            if (rst) begin
+              below_reg <= 1'b0;
+            end else begin
+              below_reg <= id_reg[row] < id_reg[column];
+            end
+          end
+
+          assign id_below[SLOTS*row+column] = below_reg;
+          assign id_below[SLOTS*column+row] = !below_reg;
+        end else if (row == column) begin : g_self
+          assign id_below[SLOTS*row+column] = 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   // Missed IDs are counted one a cycle, well inside the trigger spacing
   reg  [MISSED_LEFT_W-1:0] missed_left_reg;
