@@ -7,11 +7,19 @@ module nbk_matcher_design_tb;
   `include "nbk_defs.vh"
 
   localparam int HORIZON = 256;
-  localparam int LATENCY = 1024;
-  localparam int PRE = 64;
-  localparam int POST = 64;
-  localparam int RETIRE_TICKS = POST + LATENCY + PRE + NBK_G_CYCLES;
+  localparam int DEFAULT_LATENCY = 1024;
+  localparam int DEFAULT_PRE = 64;
+  localparam int DEFAULT_POST = 64;
   localparam int RETIRE_MARGIN = 64;
+
+  // Window settings, changed only while the matcher is in reset
+  int latency = DEFAULT_LATENCY;
+  int pre = DEFAULT_PRE;
+  int post = DEFAULT_POST;
+
+  function automatic int retire_ticks();
+    return post + latency + pre + NBK_G_CYCLES;
+  endfunction
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -47,9 +55,9 @@ module nbk_matcher_design_tb;
       .clk                (clk),
       .rst                (rst),
       .readout            (readout),
-      .latency            (14'(LATENCY)),
-      .pre                (13'(PRE)),
-      .post               (16'(POST)),
+      .latency            (14'(latency)),
+      .pre                (13'(pre)),
+      .post               (16'(post)),
       .now                (now),
       .epoch              (2'd0),
       .s_trig_valid       (s_trig_valid),
@@ -251,8 +259,9 @@ module nbk_matcher_design_tb;
       trigger_t        trigger = triggers[index];
       logic     [31:0] fire = trigger.time_value + 32'(trigger.age);
       if (last_id >= 0) begin
-        for (int missed = last_id + 1; missed < int'(trigger.id); missed++) begin
-          outcome_t skipped = '{id: 7'(missed), default: '0};
+        int step = (int'(trigger.id) - last_id + 128) % 128;
+        for (int gap = 1; gap < step; gap++) begin
+          outcome_t skipped = '{id: 7'(last_id + gap), default: '0};
           outcomes.push_back(skipped);
         end
       end
@@ -262,14 +271,14 @@ module nbk_matcher_design_tb;
         int       owner = slot_owner[trigger.id%8];
         bit       busy = 1'b0;
         if (owner >= 0) begin
-          logic [31:0] retire_at = outcomes[owner].time_value + 32'(RETIRE_TICKS);
+          logic [31:0] retire_at = outcomes[owner].time_value + 32'(retire_ticks());
           logic [31:0] distance = fire - retire_at;
           if (held) busy = 1'b1;
           else if (int'(distance) > -RETIRE_MARGIN && int'(distance) < RETIRE_MARGIN)
             `NBK_ERROR($sformatf("trigger %0d fires too close to a retirement", trigger.id));
           else busy = distance[31];
         end
-        if (trigger.age > LATENCY) outcome.late = 1'b1;
+        if (trigger.age > latency) outcome.late = 1'b1;
         else if (busy) outcome.busy = 1'b1;
         else outcome.accepted = 1'b1;
         outcomes.push_back(outcome);
@@ -306,8 +315,22 @@ module nbk_matcher_design_tb;
     return {3'b000, NBK_KIND_CTRL, packet[51:8]};
   endfunction
 
+  // A matching trigger whose slot comes before the pick's in ring order from
+  // the oldest live slot, which is where slot order and ID order part
+  int turned_hits = 0;
+
+  function automatic bit slot_order_differs(int matching[$], int oldest, int pick);
+    logic [2:0] pick_slots = outcomes[pick].id[2:0] - outcomes[oldest].id[2:0];
+    foreach (matching[which]) begin
+      logic [2:0] slots = outcomes[matching[which]].id[2:0] - outcomes[oldest].id[2:0];
+      if (slots < pick_slots) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic model_records(logic [1:0] mode);
     expected_records.delete();
+    turned_hits = 0;
     foreach (records[index]) begin
       logic [63:0] record = records[index].data;
       logic [31:0] first = record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
@@ -317,27 +340,31 @@ module nbk_matcher_design_tb;
         packet[NBK_TMK_HIGH_HI:NBK_TMK_HIGH_LO] = first[31:24];
         expected_records.push_back(ctrl_event(NBK_SUB_TIME_MARKER, packet[48:8]));
       end else if (kind == NBK_REC_HIT) begin
-        int matching    [$];
-        int oldest = -1;
-        int pick = -1;
+        int         matching        [$];
+        int         oldest = -1;
+        int         pick = -1;
+        logic [6:0] best_steps = '0;
         if (mode != NBK_READOUT_STREAM) begin
           foreach (outcomes[which]) begin
             if (!outcomes[which].accepted) continue;
-            if (not_after(first, outcomes[which].time_value + POST) && oldest < 0) oldest = which;
+            if (not_after(first, outcomes[which].time_value + post) && oldest < 0) oldest = which;
             if (not_after(
-                    outcomes[which].time_value - PRE, first
+                    outcomes[which].time_value - pre, first
                 ) && not_after(
-                    first, outcomes[which].time_value + POST
+                    first, outcomes[which].time_value + post
                 ))
               matching.push_back(which);
           end
         end
-        // Lowest in ring order from the oldest live slot
-        for (int step = 0; step < 8 && pick < 0 && matching.size() > 0; step++) begin
-          int slot = (outcomes[oldest].id + step) % 8;
-          foreach (matching[which])
-          if (outcomes[matching[which]].id % 8 == slot) pick = matching[which];
+        // Fewest ID steps mod 128 from the oldest live trigger
+        foreach (matching[which]) begin
+          logic [6:0] steps = outcomes[matching[which]].id - outcomes[oldest].id;
+          if (pick < 0 || steps < best_steps) begin
+            pick       = matching[which];
+            best_steps = steps;
+          end
         end
+        if (pick >= 0 && slot_order_differs(matching, oldest, pick)) turned_hits++;
         if (pick >= 0) begin
           if (record[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == 0) outcomes[pick].hits++;
           expected_records.push_back(hit_event(
@@ -352,9 +379,9 @@ module nbk_matcher_design_tb;
         if (mode != NBK_READOUT_STREAM) begin
           foreach (outcomes[which]) begin
             if (outcomes[which].accepted && not_after(
-                    first, outcomes[which].time_value + POST
+                    first, outcomes[which].time_value + post
                 ) && not_after(
-                    outcomes[which].time_value - PRE, last
+                    outcomes[which].time_value - pre, last
                 ))
               outcomes[which].drops += count;
           end
@@ -434,8 +461,13 @@ module nbk_matcher_design_tb;
     end
   endtask
 
-  task automatic start(logic [31:0] first_now, logic [1:0] mode);
+  task automatic start(logic [31:0] first_now, logic [1:0] mode,
+                       int window_latency = DEFAULT_LATENCY, int window_pre = DEFAULT_PRE,
+                       int window_post = DEFAULT_POST);
     rst <= 1'b1;
+    latency = window_latency;
+    pre     = window_pre;
+    post    = window_post;
     records.delete();
     triggers.delete();
     seen.delete();
@@ -461,8 +493,8 @@ module nbk_matcher_design_tb;
     logic [31:0] t0 = 32'hFFFF_FFF0;
     start(32'hFFFF_F800, mode);
     add_trigger(0, t0, 100);
-    add_trigger(1, t0 + 40, LATENCY);
-    add_trigger(2, 32'h100, LATENCY + 1);
+    add_trigger(1, t0 + 40, latency);
+    add_trigger(2, 32'h100, latency + 1);
     add_trigger(5, 32'h600, 50);
     add_trigger(6, 32'h800, 50);
     add_trigger(9, 32'h820, 50);
@@ -577,6 +609,24 @@ module nbk_matcher_design_tb;
     through_builder <= 1'b0;
   endtask
 
+  // Four hits inside the windows of two triggers whose IDs lie more than
+  // eight apart, and an older trigger whose window lies after the hits but
+  // is still live for them. The first case has IDs 40, 46 and 49, so slot 1
+  // (ID 49) comes before slot 6 (ID 46) in ring order from slot 0. The second
+  // has 120, 126 and 1, across the ID wrap, where 1 is the smallest number
+  // but 126 the fewest steps from 120. Every age is within L.
+  task automatic scenario_spread(logic [1:0] mode, int oldest_id, string name);
+    logic [31:0] hit_time = 32'h0500_0000;
+    start(hit_time - 32'h100, mode, 1000, 200, 200);
+    add_trigger(oldest_id, hit_time + 300, 100);
+    add_trigger((oldest_id + 6) % 128, hit_time + 100, 400);
+    add_trigger((oldest_id + 9) % 128, hit_time + 150, 450);
+    for (int index = 0; index < 4; index++)
+      add_record(make_hit(16 + index, hit_time + 32'(10 * index / 3)));
+    finish_scenario(mode, 1'b0, name, 4000);
+    `NBK_CHECK_EQ(turned_hits, 4, $sformatf("%s hits where slot order is not ID order", name));
+  endtask
+
   // More than eight triggers and no hits at all
   task automatic scenario_quiet();
     start(32'h0010_0000, NBK_READOUT_TRIGGERED);
@@ -666,7 +716,7 @@ module nbk_matcher_design_tb;
       end
       last_id = id;
       if (mode != NBK_READOUT_STREAM) begin
-        if (triggers[index].age > LATENCY) own = FLAG_LATE;
+        if (triggers[index].age > latency) own = FLAG_LATE;
         else if (slot_owner[id%8] >= 0) own = FLAG_BUSY;
         if (own == FLAG_NONE) begin
           slot_owner[id%8] = id;
@@ -753,7 +803,7 @@ module nbk_matcher_design_tb;
   // summary can leave until the output is released
   task automatic hold_and_release(logic [31:0] base, int last_fire, string scenario);
     m_evt_ready <= 1'b0;
-    while (int'(now - base) < last_fire + RETIRE_TICKS + 2000) @(posedge clk);
+    while (int'(now - base) < last_fire + retire_ticks() + 2000) @(posedge clk);
     `NBK_CHECK_EQ(seen.size(), 0, $sformatf("%s nothing leaves while held", scenario));
     m_evt_ready <= 1'b1;
     repeat (2000) @(posedge clk);
@@ -765,7 +815,7 @@ module nbk_matcher_design_tb;
 
   // Triggers fire 100 cycles apart from base + 400h, aged 100 or L + 1
   task automatic add_fired(logic [31:0] base, int index, int id, bit late);
-    int age = late ? LATENCY + 1 : 100;
+    int age = late ? latency + 1 : 100;
     add_trigger(id, base + 32'h400 + 32'(100 * index) - 32'(age), age);
   endtask
 
@@ -824,6 +874,12 @@ module nbk_matcher_design_tb;
         scenario_held();
       end
       "flood": scenario_flood();
+      "spread": begin
+        scenario_spread(NBK_READOUT_TRIGGERED, 40, "spread triggered");
+        scenario_spread(NBK_READOUT_COMBINED, 40, "spread combined");
+        scenario_spread(NBK_READOUT_TRIGGERED, 120, "spread across the ID wrap");
+        scenario_spread(NBK_READOUT_COMBINED, 120, "spread across the ID wrap combined");
+      end
       "round": scenario_round();
       "fine": begin
         scenario_fine(NBK_READOUT_TRIGGERED, "fine triggered");

@@ -22,3 +22,7 @@ TEST_matcher_design_round_ARGS := +seed=3 +test=round +timeout=200000
 TESTS += matcher_design_fine
 TEST_matcher_design_fine_BENCH := matcher_design_tb
 TEST_matcher_design_fine_ARGS := +seed=4 +test=fine +timeout=200000
+
+TESTS += matcher_design_spread
+TEST_matcher_design_spread_BENCH := matcher_design_tb
+TEST_matcher_design_spread_ARGS := +seed=5 +test=spread +timeout=200000
