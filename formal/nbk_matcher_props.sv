@@ -1,7 +1,8 @@
 // Hit records through the trigger matcher, as concurrent assertions: a hit
 // leaves at most once and in buffer order, exactly once in streaming and
-// combined modes, and a tagged hit carries the lowest matching ID. Hits are
-// told apart by channel, stamp, code and sample.
+// combined modes, and a tagged hit carries the lowest matching ID, picked as
+// exactly one of its matching slots. Hits are told apart by channel, stamp,
+// code and sample.
 module nbk_matcher_props #(
     parameter int DEPTH = 64
 ) (
@@ -21,7 +22,10 @@ module nbk_matcher_props #(
     input logic        m_evt_valid,
     input logic        m_evt_ready,
     input logic [ 1:0] m_evt_kind,
-    input logic [43:0] m_evt_body
+    input logic [43:0] m_evt_body,
+    input logic        pick_hit,
+    input logic [ 7:0] pick_match,
+    input logic [ 7:0] pick_hot
 );
 
   `include "nbk_defs.vh"
@@ -109,16 +113,17 @@ module nbk_matcher_props #(
   assert property (@(posedge clk) disable iff (rst) evict |-> judged_reg[INDEX_W'(head_reg+drop)])
   else $error("nbk_matcher_props: more than %0d hits waiting to leave", DEPTH);
 
-  // Accepted triggers, the last two of each slot, in the order they were
-  // accepted. A hit decided while a trigger was live can leave after its
-  // slot has been filled again, but not after a second refill. The matcher
-  // reports an acceptance in the cycle after the trigger. Tags are checked
-  // up to the first sync, after which the stamps move to a new base.
+  // Accepted triggers, the last two of each slot with their IDs, in the
+  // order they were accepted. A hit decided while a trigger was live can
+  // leave after its slot has been filled again, but not after a second
+  // refill. The matcher reports an acceptance in the cycle after the
+  // trigger. Tags are checked up to the first sync, after which the stamps
+  // move to a new base.
   localparam int SLOTS = NBK_TRIG_SLOTS;
   localparam int STAMP_W = 24;
 
   logic               trig_seen_reg;
-  logic [        2:0] trig_slot_reg;
+  logic [        6:0] trig_id_reg;
   logic [STAMP_W-1:0] trig_time_reg;
   logic               synced_reg;
   logic [       31:0] accepted_reg;
@@ -126,6 +131,8 @@ module nbk_matcher_props #(
   logic [  SLOTS-1:0] older_valid_reg;
   logic [STAMP_W-1:0] newer_time_reg  [SLOTS];
   logic [STAMP_W-1:0] older_time_reg  [SLOTS];
+  logic [        6:0] newer_id_reg    [SLOTS];
+  logic [        6:0] older_id_reg    [SLOTS];
   logic [       31:0] newer_order_reg [SLOTS];
   logic [       31:0] older_order_reg [SLOTS];
 
@@ -136,17 +143,19 @@ module nbk_matcher_props #(
       newer_valid_reg <= '0;
       older_valid_reg <= '0;
     end else begin
-      trig_slot_reg <= s_trig_id[2:0];
+      trig_id_reg   <= s_trig_id;
       trig_time_reg <= s_trig_time[STAMP_W-1:0];
       if (sync_load) synced_reg <= 1'b1;
       if (trig_accepted_event) begin
-        older_valid_reg[trig_slot_reg] <= newer_valid_reg[trig_slot_reg];
-        older_time_reg[trig_slot_reg]  <= newer_time_reg[trig_slot_reg];
-        older_order_reg[trig_slot_reg] <= newer_order_reg[trig_slot_reg];
-        newer_valid_reg[trig_slot_reg] <= 1'b1;
-        newer_time_reg[trig_slot_reg]  <= trig_time_reg;
-        newer_order_reg[trig_slot_reg] <= accepted_reg;
-        accepted_reg                   <= accepted_reg + 1'b1;
+        older_valid_reg[trig_id_reg[2:0]] <= newer_valid_reg[trig_id_reg[2:0]];
+        older_time_reg[trig_id_reg[2:0]]  <= newer_time_reg[trig_id_reg[2:0]];
+        older_order_reg[trig_id_reg[2:0]] <= newer_order_reg[trig_id_reg[2:0]];
+        older_id_reg[trig_id_reg[2:0]]    <= newer_id_reg[trig_id_reg[2:0]];
+        newer_valid_reg[trig_id_reg[2:0]] <= 1'b1;
+        newer_time_reg[trig_id_reg[2:0]]  <= trig_time_reg;
+        newer_order_reg[trig_id_reg[2:0]] <= accepted_reg;
+        newer_id_reg[trig_id_reg[2:0]]    <= trig_id_reg;
+        accepted_reg                      <= accepted_reg + 1'b1;
       end
     end
   end
@@ -165,16 +174,19 @@ module nbk_matcher_props #(
     return {valid && !to_end[STAMP_W-1], valid && !to_end[STAMP_W-1] && !from_start[STAMP_W-1]};
   endfunction
 
+  // The expected tag is the matching trigger whose ID is the fewest steps
+  // mod 128 after that of the oldest trigger not yet ended before the hit
   logic [SLOTS-1:0] matching;
-  logic [      2:0] ring_start;
+  logic [      6:0] start_id;
   logic [      2:0] expected;
   logic             expected_found;
 
   always_comb begin
     logic [31:0] oldest_order;
     logic        any_open;
+    logic [ 6:0] fewest_steps;
     matching     = '0;
-    ring_start   = '0;
+    start_id     = '0;
     oldest_order = '0;
     any_open     = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
@@ -184,21 +196,36 @@ module nbk_matcher_props #(
       older_test  = window_test(older_valid_reg[k], older_time_reg[k]);
       matching[k] = newer_test[0] || older_test[0];
       if (older_test[1] && (!any_open || older_order_reg[k] < oldest_order)) begin
-        ring_start   = 3'(k);
+        start_id     = older_id_reg[k];
         oldest_order = older_order_reg[k];
         any_open     = 1'b1;
       end
       if (newer_test[1] && (!any_open || newer_order_reg[k] < oldest_order)) begin
-        ring_start   = 3'(k);
+        start_id     = newer_id_reg[k];
         oldest_order = newer_order_reg[k];
         any_open     = 1'b1;
       end
     end
     expected       = '0;
     expected_found = 1'b0;
-    for (int step = 0; step < SLOTS; step++) begin
-      if (!expected_found && matching[3'(ring_start+step)]) begin
-        expected       = 3'(ring_start + step);
+    fewest_steps   = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      logic [1:0] newer_test;
+      logic [1:0] older_test;
+      logic [6:0] newer_steps;
+      logic [6:0] older_steps;
+      newer_test  = window_test(newer_valid_reg[k], newer_time_reg[k]);
+      older_test  = window_test(older_valid_reg[k], older_time_reg[k]);
+      newer_steps = newer_id_reg[k] - start_id;
+      older_steps = older_id_reg[k] - start_id;
+      if (older_test[0] && (!expected_found || older_steps < fewest_steps)) begin
+        expected       = older_id_reg[k][2:0];
+        fewest_steps   = older_steps;
+        expected_found = 1'b1;
+      end
+      if (newer_test[0] && (!expected_found || newer_steps < fewest_steps)) begin
+        expected       = newer_id_reg[k][2:0];
+        fewest_steps   = newer_steps;
         expected_found = 1'b1;
       end
     end
@@ -214,9 +241,10 @@ module nbk_matcher_props #(
       left_tagged |-> left_trigger == expected)
   else
     $error(
-        "nbk_matcher_props: hit 'h%h tagged %0d, lowest matching slot %0d",
+        "nbk_matcher_props: hit 'h%h tagged %0d, lowest matching ID counted from %0d in slot %0d",
         left_key,
         left_trigger,
+        start_id,
         expected
     );
 
@@ -229,5 +257,12 @@ module nbk_matcher_props #(
         left_multi,
         matching
     );
+
+  // Stage 4 takes exactly one of the slots a hit matches. The matching and
+  // oldest live slots cannot retire while the hit waits there, because the
+  // decided time is not newer than its stamp.
+  assert property (@(posedge clk) disable iff (rst)
+      pick_hit && (pick_match != '0) |-> $onehot(pick_hot) && ((pick_hot & ~pick_match) == '0))
+  else $error("nbk_matcher_props: stage 4 picks %b of matching slots %b", pick_hot, pick_match);
 
 endmodule

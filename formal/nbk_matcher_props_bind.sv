@@ -16,5 +16,9 @@ bind nbk_matcher nbk_matcher_props u_matcher_props (
     .m_evt_valid        (m_evt_valid),
     .m_evt_ready        (m_evt_ready),
     .m_evt_kind         (m_evt_kind),
-    .m_evt_body         (m_evt_body)
+    .m_evt_body         (m_evt_body),
+    .pick_hit           (s4_valid_reg && !s4_stale_reg &&
+                         (s4_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO] == NBK_REC_HIT)),
+    .pick_match         (s4_match_reg),
+    .pick_hot           (s4_pick_hot)
 );
