@@ -132,6 +132,27 @@ whose window could hold it has arrived. All eight trigger slots are compared
 in parallel. A trigger retires, and its summary leaves, once the decided time
 has passed ``T + POST``.
 
+A hit that lies in several windows is tagged with the trigger whose ID is the
+fewest steps (mod 128) after the ID of the oldest trigger still live for it.
+Slots are ID mod 8, so the ring order of the slots is not the order of the
+IDs once missed IDs spread the live IDs over more than eight. For example,
+with triggers 40, 46 and 49 in slots 0, 6 and 1 and a hit in the windows of
+46 and 49, slot 1 comes first in ring order from slot 0, but the hit goes to
+46 and counts in its summary.
+
+We keep this pick free of adders and comparators to keep stage 4 shallow. The
+table keeps one flop per pair of slots that tells whether the ID of one is
+below that of the other. It is loaded from the slot IDs in the cycle after
+each fill, so it has settled before the new window is first compared. Stage 4
+finds the oldest live slot (the start) from the fill order and marks every
+slot whose ID is not below the start's. Slot *i* then comes before slot *j*
+when an odd number of three bits hold (*i* marked, *j* marked, ID *i* below ID
+*j*), and a matching slot is picked when no other matching slot comes before
+it. The IDs of occupied slots differ, so exactly one slot is picked. In the
+example, slot 0 is the start and all three slots are marked, so the order is
+that of the IDs and slot 6 wins. Had the IDs been 120, 126 and 1, slot 1 would
+not be marked, so 126 would come before 1 although 1 is the smaller number.
+
 Late, busy and missed summaries need no table slot, so we keep them as a
 two-bit flag per trigger ID, 256 flops in all. A new trigger writes every
 flag from the ID after the last one taken up to its own in a single cycle,
