@@ -25,8 +25,8 @@ SG13G2 at 64 MHz.
 - A wrap-aware, epoch-aware merge tree of two-input minimums delivering one
   record per cycle, with time and sync markers in order.
 - A 2,048-record hit buffer in two single-port SRAM banks with overflow runs.
-- An eight-slot trigger matcher with window matching across wrap, lowest ID
-  in ring order, multi-match flag, late, busy and missed summaries, epochs,
+- An eight-slot trigger matcher with window matching across wrap, the
+  lowest matching ID counted from the oldest live trigger, multi-match flag, late, busy and missed summaries, epochs,
   and streaming, triggered and combined readout.
 - Link layer with four-times oversampling, phase picker with drift count,
   word alignment, 8b10b, K-groups inserted anywhere with field CRCs, exact
