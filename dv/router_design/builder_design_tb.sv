@@ -73,16 +73,19 @@ module nbk_builder_design_tb;
 
   localparam int SMALL_CHANNELS = 8;
 
-  events_t                                   events = '0;
-  bit                                        use_collect = 0;
+  typedef logic [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] counts_t;
 
-  logic    [                           15:0] collect_valid;
-  logic    [                           95:0] collect_source;
-  logic    [                           15:0] small_valid;
-  logic    [                           95:0] small_source;
-
-  logic    [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] collect_count;
-  logic    [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] small_count;
+  events_t        events = '0;
+  bit             use_collect = 0;
+  logic    [15:0] collect_valid;
+  logic    [95:0] collect_source;
+  counts_t        collect_count;
+  logic    [15:0] small_valid;
+  logic    [95:0] small_source;
+  counts_t        small_count;
+  logic    [15:0] builder_err_valid;
+  logic    [95:0] builder_err_source;
+  counts_t        builder_err_count;
 
   // The full build feeds the builder, the 8-channel one is checked alone
   nbk_error_collect #(
@@ -144,9 +147,9 @@ module nbk_builder_design_tb;
   );
 
   // Builder inputs
-  wire [15:0] builder_err_valid = use_collect ? collect_valid : err_valid;
-  wire [95:0] builder_err_source = use_collect ? collect_source : err_source;
-  wire [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] builder_err_count = use_collect ? collect_count : err_count;
+  assign builder_err_valid  = use_collect ? collect_valid : err_valid;
+  assign builder_err_source = use_collect ? collect_source : err_source;
+  assign builder_err_count  = use_collect ? collect_count : err_count;
 
   nbk_packet_builder dut (
       .clk               (clk),
@@ -1370,9 +1373,9 @@ module nbk_builder_design_tb;
     return request;
   endfunction
 
-  function automatic void check_request(
-      input string build, input int error_class, input request_t expected, input logic [15:0] valid,
-      input logic [95:0] source, input logic [NBK_NUM_ERR_CLASSES*EVENT_W-1:0] count);
+  function automatic void check_request(input string build, input int error_class,
+                                        input request_t expected, input logic [15:0] valid,
+                                        input logic [95:0] source, input counts_t count);
     `NBK_CHECK_EQ(valid[error_class], 1'(expected.valid), $sformatf(
                   "%s, class %0d valid", build, error_class));
     `NBK_CHECK_EQ(int'(count[error_class*EVENT_W+:EVENT_W]), expected.count, $sformatf(
