@@ -822,15 +822,23 @@ class nbk_tile_model;
     return 0;
   endfunction
 
+  // First cycle from `from` on whose tile time is a multiple of a power-of-two PERIOD
+  function longint aligned_firing(int k, int s, longint period, longint from);
+    logic [31:0] t = base_time(k, s, from);
+    return from + (period - longint'(t) % period) % period;
+  endfunction
+
   // Firings of one time base, from its start to the cycle before `stop`. A
-  // power-of-two PERIOD fires on tile times t mod PERIOD = 0, any other at
-  // every PERIOD cycles counted from the start. A new PERIOD takes effect
-  // after the next firing or at the next start.
+  // power-of-two PERIOD fires on tile times t mod PERIOD = 0, any other
+  // PERIOD cycles after the last firing or the start. A write of a power of
+  // two is in force from the cycle after it is executed; any other value
+  // waits for the next firing under the value in force, or the next start.
   function void base_firings(int k, int s, longint start, longint stop, longint first,
                              longint last, ref longint firings [$]);
     bit ambiguous;
     longint period = period_at(k, start, ambiguous);
     longint at = start;
+    longint base_end = (stop <= last) ? stop - 1 : last;
     bit reset_base = s < 0;
     if (ambiguous) begin
       fail($sformatf("model: chip %0d PERIOD written while time base %0d starts at cycle %0d",
@@ -840,13 +848,34 @@ class nbk_tile_model;
     while (1) begin
       longint next;
       logic [31:0] mode;
-      if (power_of_two(period)) begin
-        automatic longint from = (at == start && !reset_base) ? at : at + 1;
-        automatic logic [31:0] t = base_time(k, s, from);
-        next = from + (period - longint'(t) % period) % period;
-      end else begin
+      if (power_of_two(period))
+        next = aligned_firing(k, s, period, (at == start && !reset_base) ? at : at + 1);
+      else
         next = at + period;
+
+      // Power-of-two writes before that firing
+      foreach (period_changes[k][i]) begin
+        automatic mode_change_t w = period_changes[k][i];
+        automatic longint value = period_value(w.value);
+        automatic longint from;
+        automatic longint aligned;
+        if (w.to < at || w.from >= next || !power_of_two(value) || value == period) continue;
+        from = ((w.from > at) ? w.from : at) + 1;
+        aligned = aligned_firing(k, s, value, from);
+        // A firing that may fall inside the write changes nothing after it
+        // while the source is off, because the new value fires by tile time
+        if (next <= w.to || aligned <= w.to) begin
+          if (periodic_on_within(k, from, w.to)) begin
+            fail($sformatf("model: chip %0d PERIOD %0d written in cycles %0d to %0d, across a possible firing",
+                           k, value, w.from, w.to));
+            return;
+          end
+          aligned = aligned_firing(k, s, value, w.to + 1);
+        end
+        period = value;
+        next = aligned;
       end
+
       if (next >= stop || next > last) break;
       if (next >= first) begin
         mode = mode_at(k, next, 6'h10, ambiguous);
@@ -855,7 +884,7 @@ class nbk_tile_model;
         else if (mode[4]) firings.push_back(next);
       end
       period = period_at(k, next, ambiguous);
-      if (ambiguous && periodic_on_within(k, next, (stop < last) ? stop : last)) begin
+      if (ambiguous && periodic_on_within(k, next, base_end)) begin
         fail($sformatf("model: chip %0d PERIOD written at the periodic firing of cycle %0d", k, next));
         return;
       end
