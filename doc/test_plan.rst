@@ -167,6 +167,13 @@ whether a point was reached and by which tests.
      - ``c_sync_with_channel_hits`` (hits in the channel FIFOs at the
        load), ``c_sync_with_buffered_hits`` (records in the hit buffer)
      - ``tile_time_wrap`` (its first phase), ``tile_sync_pending``
+   * - a new ``PERIOD`` written between periodic firings, where a power of
+       two is in force at once and any other value from the next firing or
+       from a sync load that comes first (2048 to 2501, 2501 to 1024, 1024
+       to 1001, 1001 to 2501, and 2501 to 1777 followed by a sync)
+     - none of its own
+     - ``tile_periodic_new_period``, which checks every firing of the root
+       against the rule, the model and ``adc_start``
    * - receive-phase re-pick between probe and sync
      - ``c_repick_between_probe_and_sync``
      - ``tile_repick_relock``, ``tile_probe_step``
