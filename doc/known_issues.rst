@@ -306,11 +306,18 @@ test reaches.
    * - For a ``PERIOD`` that is not a power of two the model needs ``PERIOD``
        wider than the sync load range (about 1,740 cycles on the 2 x 2 tile).
      - It takes each sync load cycle from the first firing after it.
-   * - The reset branch with such a ``PERIOD``, a ``PERIOD`` write between
-       firings and a power-of-two firing in the load cycle are modelled but
-       not reached by a tile test.
-     - ``tile_modes_periodic`` runs one seed, streaming readout and one
-       channel a chip.
+   * - The reset branch with such a ``PERIOD`` and a power-of-two firing in
+       the load cycle are modelled but not reached by a tile test, and
+       ``PERIOD`` = 0 is not run.
+     - ``tile_modes_periodic`` and ``tile_periodic_new_period`` each run one
+       seed, streaming readout and one channel, the latter on the root only.
+   * - ``tile_periodic_new_period`` places each ``PERIOD`` write between two
+       ``TIME`` reads and fails when that span holds a firing, and it takes
+       the second sync's load edge from the first sync's offset to its
+       commit.
+     - The model cannot tell which side of a firing a write fell on while
+       the source is on, and the specification gives no cycle count from a
+       sync's arrival to its load.
    * - The tile model predicts hit-buffer overflow and stale epochs only in
        the tests that ask for it, and passes markers through its hit buffer
        only where a test sets ``buffer_checked``.
