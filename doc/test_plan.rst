@@ -354,6 +354,19 @@ lock. In ``tile_cut_queue`` the parent sends the chip no command after the
 cut and the ``FIFO_LEVEL`` read of the parent in step 2 gets no reply, so
 the test fails there.
 
+``tile_flush_link_reset`` gives the chip at row 1, column 1 the failover
+mask {north, west} and writes ``LINK_RESET`` for its upstream port north
+while every chip streams. The reset makes the chip fail over to west and
+enter hold. A monitor on the chip's north transmitter keeps lock by the
+parent's ``LOCK_CFG``, as the parent's receiver does, and must see the flush
+marker (old 0, new 3) as the only packet that starts there after the reset,
+within 1,000 cycles of its start. A monitor on west must see the FAILOVER
+report (source 3, count 1) as the only packet there by the time the
+controller has the report and the marker. The controller then clears hold by
+the release after a failover, and every record of every chip must arrive
+once and in order, including the hits the chip took while held. The
+parent's ``LOCK_LOSS`` must not move.
+
 ``tile_markers_full`` holds the root's hit buffer full in triggered readout
 with ``LATENCY`` at 16,383, so nothing leaves the banks for about 16,700
 cycles. In that time two syncs and a 2^24 crossing bring five markers. The
