@@ -121,17 +121,17 @@ module nbk_matcher_tb;
     int age;
   } plan_t;
 
-  trigger_t           accepted                   [             $];
-  int                 slot_owner                 [NBK_TRIG_SLOTS];
-  flagged_t           flagged                    [             $];
-  plan_t              plans                      [             $];
+  trigger_t           accepted                    [             $];
+  int                 slot_owner                  [NBK_TRIG_SLOTS];
+  flagged_t           flagged                     [             $];
+  plan_t              plans                       [             $];
 
   // Run state
   string              test_name;
   int unsigned        seed;
   longint             cycle = 0;
   int                 epoch_count = 0;
-  logic        [31:0] delta_of                   [int];
+  logic        [31:0] delta_of                    [int];
   int                 sync_sequence = 0;
   int                 last_id = -1;
   longint             last_planned = -1000;
@@ -159,6 +159,11 @@ module nbk_matcher_tb;
   longint             hits_blocked_until = 0;
   // Share of hits stamped with fine time, each with a random q
   int                 fine_percent = 0;
+  int                 trig_spacing = TRIG_SPACING;
+  // With a lead, a trigger arrives that many cycles after it is planned plus
+  // its transit, and its time is the arrival less age and transit, so trigger
+  // times lie in random order over L
+  int                 arrival_lead = -1;
 
   // Observed totals
   int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
@@ -176,11 +181,19 @@ module nbk_matcher_tb;
   int            cross_epoch_tags = 0;
   int            definite_busy = 0;
   bit            ring_turned;
+  int            slot_order_hits = 0;
+  int            arrival_order_hits = 0;
+  int            wrapped_hits = 0;
+  int            widest_spread = 0;
   int hits_emitted = 0, tagged_emitted = 0, summaries_emitted = 0, multi_emitted = 0;
   int runs_emitted = 0, markers_emitted = 0;
   int flagged_emitted = 0, most_waiting = 0;
   int fine_tagged = 0, fine_continued = 0, fine_untagged = 0, coarse_tagged_later = 0;
   int                    fine_by_q       [4] = '{0, 0, 0, 0};
+  // What the matcher sent: hit events by record, hit counts of summaries by ID
+  logic [           1:0] left_kind       [int];
+  logic [NBK_BODY_W-1:0] left_body       [int];
+  int                    summary_hits    [int];
   bit                    evt_held = 1'b0;
   logic [           1:0] held_kind;
   logic [NBK_BODY_W-1:0] held_body;
@@ -222,23 +235,23 @@ module nbk_matcher_tb;
     return signed_diff(t + 32'(post), v) >= 0 && signed_diff(v, t) < (1 << 30);
   endfunction
 
-  // Lowest matching trigger in ring order from the oldest live slot
+  // Lowest matching ID counted mod 128 from the oldest live trigger
   function automatic int tag_of(int index, output bit multi);
     logic [31:0] stamp = stamp_of(index);
     int          e = records[index].epoch;
-    int          start_slot = -1;
+    int          start_id = -1;
     int          best = -1;
-    int          best_rank = 99;
+    int          best_rank = 999;
     int          match_count = 0;
     int          first = accepted.size() > 32 ? accepted.size() - 32 : 0;
     multi = 1'b0;
     if (readout == NBK_READOUT_STREAM) return -1;
     for (int k = first; k < accepted.size(); k++) begin
-      if (start_slot < 0 && ends_after(k, stamp, e)) start_slot = accepted[k].id % NBK_TRIG_SLOTS;
+      if (start_id < 0 && ends_after(k, stamp, e)) start_id = accepted[k].id;
     end
     for (int k = first; k < accepted.size(); k++) begin
       if (in_window(k, stamp, e)) begin
-        int rank = (accepted[k].id - start_slot + 16) % NBK_TRIG_SLOTS;
+        int rank = (accepted[k].id - start_id + 128) % 128;
         match_count++;
         if (rank < best_rank) begin
           best_rank = rank;
@@ -254,6 +267,61 @@ module nbk_matcher_tb;
         ) && accepted[k].id % NBK_TRIG_SLOTS < accepted[best].id % NBK_TRIG_SLOTS)
       ring_turned = 1'b1;
     return best;
+  endfunction
+
+  // The choice in ring order of slots from the oldest live slot, which
+  // differs from the ID order once live IDs spread over more than eight.
+  // Only counted, to show that a test reaches such hits.
+  function automatic int slot_order_tag(int index);
+    logic [31:0] stamp = stamp_of(index);
+    int          e = records[index].epoch;
+    int          start_slot = -1;
+    int          best = -1;
+    int          best_rank = 99;
+    int          first = accepted.size() > 32 ? accepted.size() - 32 : 0;
+    for (int k = first; k < accepted.size(); k++) begin
+      if (start_slot < 0 && ends_after(k, stamp, e)) start_slot = accepted[k].id % NBK_TRIG_SLOTS;
+    end
+    for (int k = first; k < accepted.size(); k++) begin
+      if (in_window(k, stamp, e)) begin
+        int rank = (accepted[k].id - start_slot + 128) % NBK_TRIG_SLOTS;
+        if (rank < best_rank) begin
+          best_rank = rank;
+          best      = k;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // The first matching trigger in order of acceptance
+  function automatic int acceptance_order_tag(int index);
+    int first = accepted.size() > 32 ? accepted.size() - 32 : 0;
+    for (int k = first; k < accepted.size(); k++)
+    if (in_window(k, stamp_of(index), records[index].epoch)) return k;
+    return -1;
+  endfunction
+
+  // A matching trigger whose ID is below the tag's, so the count went past 127
+  function automatic bit lower_id_matches(int index, int tag);
+    int first = accepted.size() > 32 ? accepted.size() - 32 : 0;
+    for (int k = first; k < accepted.size(); k++)
+    if (in_window(k, stamp_of(index), records[index].epoch) && accepted[k].id < accepted[tag].id)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // IDs from the oldest live trigger to the newest, counted mod 128
+  function automatic int live_spread();
+    int oldest = -1;
+    int widest = 0;
+    foreach (accepted[k]) begin
+      if (accepted[k].summarized) continue;
+      if (oldest < 0) oldest = accepted[k].id;
+      if ((accepted[k].id - oldest + 128) % 128 > widest)
+        widest = (accepted[k].id - oldest + 128) % 128;
+    end
+    return widest;
   endfunction
 
   function automatic bit run_overlaps(int k, int index);
@@ -382,7 +450,7 @@ module nbk_matcher_tb;
     plan.age           = age;
     plan.present_cycle = time_cycle + age + transit;
     if (plan.present_cycle <= cycle) return 1'b0;
-    if (plan.present_cycle < last_planned + TRIG_SPACING) return 1'b0;
+    if (plan.present_cycle < last_planned + trig_spacing) return 1'b0;
     plan.id      = (id >= 0) ? id : choose_id();
     last_planned = plan.present_cycle;
     plans.push_back(plan);
@@ -502,6 +570,7 @@ module nbk_matcher_tb;
       accepted.push_back(item);
       slot_owner[slot] = accepted.size() - 1;
       model_accepted++;
+      if (live_spread() > widest_spread) widest_spread = live_spread();
     end
     resolving = -1;
   endfunction
@@ -565,6 +634,7 @@ module nbk_matcher_tb;
     end
     accepted[owner].summarized    = 1'b1;
     accepted[owner].summary_cycle = cycle;
+    summary_hits[id]              = int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]);
     begin
       logic [31:0] t_end = to_base(
           accepted[owner].time_value, accepted[owner].epoch, epoch_count
@@ -631,6 +701,10 @@ module nbk_matcher_tb;
       end
       index = read_back.pop_front();
       if (!expected_event(index, want_kind, want_body)) continue;
+      if (kind_of(index) == NBK_REC_HIT) begin
+        left_kind[index] = kind;
+        left_body[index] = body;
+      end
       `NBK_CHECK(kind === want_kind && body === want_body, $sformatf(
                  "record %0d left as kind %0d body 'h%011h, expected kind %0d body 'h%011h",
                  index,
@@ -681,6 +755,9 @@ module nbk_matcher_tb;
             bit multi;
             int tag = tag_of(index, multi);
             if (ring_turned) ring_turned_hits++;
+            if (slot_order_tag(index) != tag) slot_order_hits++;
+            if (acceptance_order_tag(index) != tag) arrival_order_hits++;
+            if (lower_id_matches(index, tag)) wrapped_hits++;
             if (accepted[tag].epoch != records[index].epoch) cross_epoch_tags++;
           end
         end
@@ -773,8 +850,11 @@ module nbk_matcher_tb;
         add_run(1'b0, $urandom_range(run_span_max), $urandom_range(20, 1));
       if ($urandom_range(999) < buffer_run_per_mille)
         add_run(1'b1, $urandom_range(buffer_span_max, 1), $urandom_range(1023, 1));
-      if ($urandom_range(999) < trig_per_mille)
-        void'(plan_trigger(cycle + $urandom_range(200) - 100, random_age()));
+      if ($urandom_range(999) < trig_per_mille) begin
+        int age = random_age();
+        if (arrival_lead >= 0) void'(plan_trigger(cycle + arrival_lead - age, age));
+        else void'(plan_trigger(cycle + $urandom_range(200) - 100, age));
+      end
     end
 
     if (plans.size() > 0 && plans[0].present_cycle == cycle) begin
@@ -880,6 +960,9 @@ module nbk_matcher_tb;
     $display(
         "%s: triggers accepted %0d, late %0d, busy %0d, missed %0d; %0d tagged hits past the ring turn",
         test_name, model_accepted, model_late, model_busy, model_missed, ring_turned_hits);
+    $display(
+        "%s: live IDs spread over %0d at most; tagged hits where slot order differs %0d, acceptance order differs %0d, a lower ID matched %0d",
+        test_name, widest_spread, slot_order_hits, arrival_order_hits, wrapped_hits);
   endtask
 
   task automatic reset_model();
@@ -917,12 +1000,19 @@ module nbk_matcher_tb;
     sync_markers_emitted = 0;
     straddled_runs       = 0;
     ring_turned_hits     = 0;
-    cross_epoch_tags     = 0;
-    definite_busy        = 0;
-    fine_tagged          = 0;
-    fine_continued       = 0;
-    fine_untagged        = 0;
-    coarse_tagged_later  = 0;
+    slot_order_hits      = 0;
+    arrival_order_hits   = 0;
+    wrapped_hits         = 0;
+    widest_spread        = 0;
+    left_kind.delete();
+    left_body.delete();
+    summary_hits.delete();
+    cross_epoch_tags    = 0;
+    definite_busy       = 0;
+    fine_tagged         = 0;
+    fine_continued      = 0;
+    fine_untagged       = 0;
+    coarse_tagged_later = 0;
     foreach (fine_by_q[q]) fine_by_q[q] = 0;
   endtask
 
@@ -1107,6 +1197,138 @@ module nbk_matcher_tb;
     end
   endtask
 
+  // Four hits at tile times h to h + 10, then TRIGs 100 cycles apart, each
+  // given as ID, T - h and arrival - h. The first one stays live for the hits
+  // while its window misses them, and every hit must leave tagged with
+  // `expected_id`, multi-match set, and count in that summary alone.
+  task automatic lowest_id_case(string what, logic [1:0] mode, int ids[$], int times[$],
+                                int arrivals[$], int expected_id, int busy_count = 0);
+    int     offsets  [4] = '{0, 3, 7, 10};
+    int     hit_index[4];
+    longint start;
+
+    start_run(mode, $urandom);
+    quiet          = 1'b0;
+    hit_per_mille  = 0;
+    trig_per_mille = 0;
+    ready_percent  = 90;
+    start          = cycle + 20;
+    foreach (ids[i]) begin
+      int transit = 50;
+      int age = arrivals[i] - times[i] - transit;
+      `NBK_CHECK(age >= 0 && age <= int'(latency), $sformatf(
+                 "%s: age %0d of trigger %0d", what, age, ids[i] % 128));
+      `NBK_CHECK(plan_trigger(start + times[i], age, ids[i] % 128, transit), $sformatf(
+                 "%s: trigger %0d planned", what, ids[i] % 128));
+    end
+
+    while (cycle < start + arrivals[arrivals.size()-1] + 50) begin
+      step(1'b0);
+      foreach (offsets[i])
+      if (cycle == start + offsets[i]) begin
+        hit_index[i] = records.size();
+        add_hit(8 * i + $urandom_range(7), 1);
+      end
+    end
+    finish_run();
+
+    `NBK_CHECK_EQ(model_accepted, ids.size() - busy_count, $sformatf(
+                  "%s: triggers accepted", what));
+    `NBK_CHECK_EQ(model_busy, busy_count, $sformatf("%s: triggers busy", what));
+    foreach (hit_index[i]) begin
+      bit multi;
+      int tag = tag_of(hit_index[i], multi);
+      `NBK_CHECK(tag >= 0 && accepted[tag].id == expected_id % 128 && multi, $sformatf(
+                 "%s: the model tags hit %0d with trigger %0d multi %0d",
+                 what,
+                 i,
+                 tag >= 0 ? accepted[tag].id : -1,
+                 multi
+                 ));
+      if (!left_kind.exists(hit_index[i])) begin
+        `NBK_ERROR($sformatf("%s: hit %0d never left", what, i));
+        continue;
+      end
+      begin
+        logic [63:0] packet = '0;
+        packet[NBK_PKT_SUB_HI:NBK_PKT_CRC_HI+1] = left_body[hit_index[i]];
+        `NBK_CHECK(
+            left_kind[hit_index[i]] == NBK_KIND_TAG &&
+                   int'(packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]) == expected_id % NBK_TRIG_SLOTS &&
+                   packet[NBK_HIT_MULTI],
+            $sformatf(
+            "%s: hit %0d left as kind %0d slot %0d multi %0d, expected tagged slot %0d multi 1",
+            what,
+            i,
+            left_kind[hit_index[i]],
+            packet[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO],
+            packet[NBK_HIT_MULTI],
+            expected_id % NBK_TRIG_SLOTS
+            ));
+      end
+    end
+    foreach (accepted[k]) begin
+      int want = (accepted[k].id == expected_id % 128) ? 4 : 0;
+      if (!summary_hits.exists(accepted[k].id))
+        `NBK_ERROR($sformatf("%s: no summary of trigger %0d", what, accepted[k].id));
+      else
+        `NBK_CHECK_EQ(summary_hits[accepted[k].id], want, $sformatf(
+                      "%s: hit count of trigger %0d", what, accepted[k].id));
+    end
+    $display("%s: 4 hits tagged %0d (slot %0d), slot order would give %0d, acceptance order %0d",
+             what, expected_id % 128, expected_id % NBK_TRIG_SLOTS, accepted[slot_order_tag(
+             hit_index[0])].id, accepted[acceptance_order_tag(hit_index[0])].id);
+  endtask
+
+  // The filed case, once with IDs that wrap past 127, and a case where the
+  // lower ID is accepted after the higher one, which takes a turn of the ID
+  // ring: a + 72 finds the slot of a busy, and a + 134 is a + 6 again
+  task automatic test_lowest_id();
+    latency <= NBK_L_W'(1000);
+    pre     <= NBK_PRE_W'(200);
+    post    <= NBK_POST_W'(200);
+    trig_spacing    = 100;
+    buffer_span_max = 200;
+    foreach (readout_order[m]) begin
+      string mode_name;
+      int    a = $urandom_range(127);
+      if (readout_order[m] == NBK_READOUT_STREAM) continue;
+      mode_name = readout_order[m] == NBK_READOUT_TRIGGERED ? "triggered" : "combined";
+      lowest_id_case($sformatf("%s, a = %0d", mode_name, a), readout_order[m], '{a, a + 6, a + 9},
+                     '{300, 100, 150}, '{500, 600, 700}, a + 6);
+      lowest_id_case($sformatf("%s, a = 120", mode_name), readout_order[m], '{120, 126, 129},
+                     '{300, 100, 150}, '{500, 600, 700}, 126);
+      lowest_id_case($sformatf("%s, a + 9 before a + 6, a = %0d", mode_name, a), readout_order[m],
+                     '{a, a + 9, a + 72, a + 134}, '{300, 150, 120, 100}, '{500, 600, 700, 800},
+                     a + 134, 1);
+    end
+  endtask
+
+  // Random triggers with skipped IDs, so that the live IDs spread over more
+  // than eight. Ages spread over all of L and the windows are short, so a
+  // later trigger often has the earlier window and the oldest live trigger
+  // misses a hit that later ones match, as in the filed case.
+  task automatic test_spread();
+    latency <= NBK_L_W'(1000);
+    pre     <= NBK_PRE_W'(200);
+    post    <= NBK_POST_W'(200);
+    foreach (readout_order[m]) begin
+      if (readout_order[m] == NBK_READOUT_STREAM) continue;
+      start_run(readout_order[m], $urandom);
+      hit_per_mille  = 80;
+      trig_per_mille = 50;
+      skip_percent   = 50;
+      skip_max       = 12;
+      dup_percent    = 5;
+      late_percent   = 5;
+      arrival_lead   = int'(latency) + 100;
+      run_random(25000);
+      `NBK_CHECK(widest_spread > 8, $sformatf("live IDs spread over only %0d", widest_spread));
+      `NBK_CHECK(slot_order_hits > 0, "a tagged hit where slot order differs from ID order");
+      `NBK_CHECK(wrapped_hits > 0, "a tagged hit counted past ID 127");
+    end
+  endtask
+
   initial begin
     seed                    = nbk_tb_pkg::tb_seed();
     nbk_tb_pkg::error_limit = 200;
@@ -1141,6 +1363,8 @@ module nbk_matcher_tb;
       end
       "sync":    test_sync();
       "fine":    test_fine();
+      "lowest":  test_lowest_id();
+      "spread":  test_spread();
       default:   `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

@@ -39,3 +39,11 @@ TEST_matcher_flood_ARGS := +seed=18 +test=flood +timeout=200000
 TESTS += matcher_fine
 TEST_matcher_fine_BENCH := $(MATCHER_BENCH)
 TEST_matcher_fine_ARGS := +seed=19 +test=fine +timeout=200000
+
+TESTS += matcher_lowest_id
+TEST_matcher_lowest_id_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lowest_id_ARGS := +seed=20 +test=lowest +timeout=100000
+
+TESTS += matcher_spread
+TEST_matcher_spread_BENCH := $(MATCHER_BENCH)
+TEST_matcher_spread_ARGS := +seed=21 +test=spread +timeout=200000
