@@ -1653,6 +1653,7 @@ class nbk_tile_model;
     foreach (hits[i]) begin
       automatic int match = -1;
       automatic int match_count = 0;
+      automatic int start_id = -1;
       if (hits[i].run) begin
         // Counted by every accepted trigger whose window overlaps the run, unless stale
         foreach (ts[j])
@@ -1676,11 +1677,16 @@ class nbk_tile_model;
         end
         continue;
       end
+      // Lowest matching ID counted mod 128 from the oldest trigger still live for the hit
       foreach (ts[j]) begin
+        if (ts[j].accepted && !hits[i].stale && start_id < 0 && hits[i].when <= ts[j].moment + post)
+          start_id = int'(ts[j].id);
         if (ts[j].accepted && !hits[i].stale && hits[i].when >= ts[j].moment - pre &&
             hits[i].when <= ts[j].moment + post) begin
           match_count++;
-          if (match < 0) match = j;
+          if (match < 0 || (int'(ts[j].id) - start_id + 128) % 128 <
+                           (int'(ts[match].id) - start_id + 128) % 128)
+            match = j;
         end
       end
       if (readout == NBK_READOUT_TRIGGERED && match < 0) continue;
