@@ -173,6 +173,10 @@ whether a point was reached and by which tests.
    * - trigger exactly L ticks after its stamp
      - ``c_trigger_age_equals_latency``
      - ``tile_modes_exact_latency``, ``matcher_exact_L``
+   * - lowest matching ID with live IDs more than eight apart, across ID
+       127 and a turn of the ID ring (see `Lowest matching trigger ID`_)
+     - no point of its own
+     - ``matcher_lowest_id``, ``matcher_spread``, ``tile_tags_lowest_id``
    * - data FIFO overflow from a far end that ignores XOFF
      - ``cg_error_class.class_code.fifo_overflow``
      - ``tile_queue_overflow``
@@ -515,6 +519,10 @@ modulo the channel count, so the stimulus at 64 channels is unchanged.
      - Streaming from four chips with one to four samples a hit, and equal
        stamps on every channel of each chip (every seventh channel at 64
        channels).
+   * - ``tile_tags_lowest_id``
+     - ``tile_1x1``
+     - The tag of hits that several live triggers match, on the root only.
+       One chip is enough, and its TRIG ages are known exactly.
    * - ``tile_triggered``, ``tile_probe_step``,
        ``tile_modes_exact_latency``, ``tile_modes_periodic``
      - ``tile_2x2_8``
@@ -927,3 +935,54 @@ that must always hold.
        sync; ``tile_delta_loss``, ``tile_delta_port_reset`` and
        ``tile_delta_failover`` cover finding D2; ``tile_delta_wrap`` the
        2^24 time marker, the 2^32 wrap and a sync with pairs waiting.
+
+Lowest matching trigger ID
+--------------------------
+
+A hit that several triggers match leaves tagged with the lowest matching ID,
+counted mod 128 from the ID of the oldest accepted trigger whose
+``T + POST`` is not older than the hit. The slot is the ID mod 8, so the ring
+order of slots gives the same tag only while the live IDs lie within eight of
+each other. The matcher bench and the tile model rank each matching trigger
+by its ID distance mod 128 from that oldest live trigger, and a summary
+counts the hits tagged with its own trigger.
+
+The directed cases share one shape, with ``LATENCY`` 1000 and ``PRE`` =
+``POST`` = 200. Four hits come at tile times *h* to *h* + 10. Then TRIG *a*
+arrives with T = *h* + 300, so its window misses the hits while it is still
+live for them, followed by *a* + 6 with T = *h* + 100 and *a* + 9 with
+T = *h* + 150, whose windows both hold the hits. Every hit must leave tagged
+with the slot of *a* + 6 and with multi-match set, the summary of *a* + 6
+must count all four and the other summaries none. Ring order of slots from
+the slot of *a* would pick *a* + 9 (slot *a* + 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and what it checks
+   * - ``matcher_lowest_id``
+     - The case with a random *a*, with *a* = 120 (IDs 120, 126 and 1), and
+       with *a* + 9 accepted before *a* + 6. In the last one the TRIGs are
+       *a*, *a* + 9, *a* + 72, which finds the slot of *a* busy, and
+       *a* + 134, which is *a* + 6 a turn of the ID ring later. Each case runs
+       in triggered and in combined readout with the TRIGs 100 cycles apart.
+       The bench model checks every event, and the test compares the tags,
+       flags and summary counts with the values above.
+   * - ``matcher_spread``
+     - Random hits and TRIGs in triggered and combined readout, half of the
+       TRIGs skipping up to 12 IDs. Each TRIG arrives a fixed time after it
+       is drawn and its age is drawn over all of L, so the trigger times
+       come in random order and the oldest live trigger often misses a hit
+       that later ones match. Checked by the bench model, and the run must
+       reach live IDs more than eight apart, tagged hits where slot order
+       and ID order differ and tagged hits counted past ID 127.
+   * - ``tile_tags_lowest_id``
+     - On ``tile_1x1``, the case with *a* = 120 in triggered readout and
+       with *a* = 2 in combined readout, then the turn of the ID ring with
+       *a* = 12 in triggered readout. The TRIGs go out 200 cycles apart, the
+       time of one field group on the controller's link, and the model takes
+       the ages at the root as exact. Every phase is compared with the tile
+       model, the tags, flags and counts are checked as above, and the
+       trigger counters are read at the end.
