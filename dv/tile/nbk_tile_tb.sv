@@ -1138,6 +1138,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_delta.svh"
   `include "nbk_tile_periodic.svh"
   `include "nbk_tile_flush.svh"
+  `include "nbk_tile_tags.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1226,6 +1227,7 @@ module nbk_tile_tb #(
       else if (has_prefix(test_name, "tile_delta_")) run_delta_test(test_name);
       else if (has_prefix(test_name, "tile_periodic_")) run_periodic_test(test_name);
       else if (has_prefix(test_name, "tile_flush_")) run_flush_test(test_name);
+      else if (has_prefix(test_name, "tile_tags_")) run_tags_test(test_name);
       else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();

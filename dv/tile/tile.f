@@ -17,6 +17,7 @@
 +incdir+dv/tile_delta
 +incdir+dv/tile_periodic
 +incdir+dv/tile_flush
++incdir+dv/tile_tags
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
