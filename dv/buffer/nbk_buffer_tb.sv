@@ -62,6 +62,7 @@ module nbk_buffer_tb;
   logic [NBK_REC_W-1:0] held_data;
   logic [          1:0] phase_epoch = 2'd0;
   logic [         31:0] stamp = '0;
+  int                   sync_sequence = 0;
 
   // Records
   function automatic logic [63:0] hit_record(logic [31:0] value, int channel, int sample);
@@ -87,6 +88,16 @@ module nbk_buffer_tb;
     return data;
   endfunction
 
+  function automatic logic [63:0] marker_record(logic [1:0] kind, logic [31:0] value,
+                                                int number = 0);
+    logic [63:0] data = '0;
+    data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = kind;
+    data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = phase_epoch;
+    data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = value;
+    data[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO]     = 7'(number);
+    return data;
+  endfunction
+
   function automatic logic [1:0] kind_of(logic [63:0] data);
     return data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
   endfunction
@@ -101,47 +112,76 @@ module nbk_buffer_tb;
     return kind_of(data) == NBK_REC_HIT && data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == 2'd0;
   endfunction
 
+  // Pending buffer run
+  typedef struct {
+    logic [31:0] first;
+    logic [31:0] last;
+    logic [1:0]  epoch;
+    longint      count;
+    bit          other_epoch;
+    bit          saturated;
+  } run_t;
+
+  function automatic logic [31:0] item_last(logic [63:0] data);
+    logic [31:0] value = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+    if (kind_of(data) == NBK_REC_RUN) return value + 32'(data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
+    return value;
+  endfunction
+
+  function automatic longint item_count(logic [63:0] data);
+    if (kind_of(data) == NBK_REC_RUN) return longint'(data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
+    return 1;
+  endfunction
+
+  function automatic run_t open_run(logic [63:0] data);
+    run_t run;
+    run.first       = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+    run.last        = item_last(data);
+    run.epoch       = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+    run.count       = item_count(data);
+    run.other_epoch = 1'b0;
+    run.saturated   = 1'b0;
+    return run;
+  endfunction
+
+  // A record of a later epoch has a stamp of another time base, so it
+  // saturates the span whatever its stamp. Returns 1 when the run saturates.
+  function automatic bit join_run(ref run_t run, input logic [63:0] data);
+    bit was_saturated = run.saturated;
+    if (data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] != run.epoch) run.other_epoch = 1'b1;
+    else if (int'(item_last(data) - run.last) > 0) run.last = item_last(data);
+    run.count += item_count(data);
+    run.saturated = run.other_epoch || (run.last - run.first) > 32'(SPAN_MAX) ||
+        run.count > longint'(COUNT_MAX);
+    return run.saturated && !was_saturated;
+  endfunction
+
+  function automatic logic [63:0] run_written(run_t run);
+    logic [31:0] span = run.last - run.first;
+    logic [63:0] data = '0;
+    if (run.other_epoch || span > 32'(SPAN_MAX)) span = 32'(SPAN_MAX);
+    data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
+    data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = run.epoch;
+    data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = run.first;
+    data[NBK_REC_BUFFER_RUN]                = 1'b1;
+    data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = NBK_RUN_SPAN_W'(span);
+    data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] =
+        NBK_RUN_COUNT_W'((run.count > longint'(COUNT_MAX)) ? longint'(COUNT_MAX) : run.count);
+    return data;
+  endfunction
+
   // Buffer run made of sent[first_index .. end_index - 1]
   function automatic logic [63:0] fold(int first_index, int end_index, output bit saturated);
-    logic   [31:0] first = '0;
-    logic   [31:0] last = '0;
-    logic   [ 1:0] epoch = '0;
-    longint        count = 0;
-    logic   [31:0] distance;
-    longint        span;
-    bit            open = 1'b0;
+    run_t run;
+    bit   open = 1'b0;
     for (int i = first_index; i < end_index; i++) begin
-      logic [63:0] data = sent[i];
-      logic [31:0] value = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
-      logic [31:0] item_last = value;
-      if (!starts_item(data)) continue;
-      if (kind_of(data) == NBK_REC_RUN) begin
-        item_last = value + 32'(data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
-        count += longint'(data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
-      end else begin
-        count += 1;
-      end
-      if (!open) begin
-        first = value;
-        last  = item_last;
-        epoch = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-        open  = 1'b1;
-      end else if (int'(item_last - last) > 0) begin
-        last = item_last;
-      end
+      if (!starts_item(sent[i])) continue;
+      if (!open) run = open_run(sent[i]);
+      else void'(join_run(run, sent[i]));
+      open = 1'b1;
     end
-    distance  = last - first;
-    span      = longint'({32'd0, distance});
-    saturated = span > longint'(SPAN_MAX) || count > longint'(COUNT_MAX);
-    if (span > longint'(SPAN_MAX)) span = longint'(SPAN_MAX);
-    if (count > longint'(COUNT_MAX)) count = longint'(COUNT_MAX);
-    fold                                    = '0;
-    fold[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_RUN;
-    fold[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = epoch;
-    fold[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = first;
-    fold[NBK_REC_BUFFER_RUN]                = 1'b1;
-    fold[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]   = NBK_RUN_SPAN_W'(span);
-    fold[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO] = NBK_RUN_COUNT_W'(count);
+    saturated = run.saturated;
+    return run_written(run);
   endfunction
 
   // One cycle: sample at the falling edge, then drive for the next rising edge
@@ -176,6 +216,22 @@ module nbk_buffer_tb;
   task automatic send_run(int span, int count, int gap = 2);
     send(run_record(stamp, span, count));
     stamp += 32'(span + gap);
+  endtask
+
+  // A sync marker carries the new epoch and the jump in its stamp field
+  task automatic send_sync(int delta);
+    sync_sequence++;
+    phase_epoch++;
+    send(marker_record(NBK_REC_SYNC_MARKER, 32'(delta), sync_sequence));
+    stamp += 32'(delta);
+  endtask
+
+  // Time marker at the next multiple of 2^24, where the stamps go on
+  task automatic send_time_marker();
+    logic [31:0] boundary = {stamp[31:NBK_MARKER_SHIFT], NBK_MARKER_SHIFT'(0)};
+    if (boundary != stamp) boundary += 32'(1 << NBK_MARKER_SHIFT);
+    send(marker_record(NBK_REC_TIME_MARKER, boundary));
+    stamp = boundary;
   endtask
 
   // Buffer held from empty until it drops
@@ -270,6 +326,87 @@ module nbk_buffer_tb;
              received[run_index][NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
   endtask
 
+  // Output of a phase whose records all arrive while the output is held.
+  // The output stage then holds three records and the banks the rest, so
+  // the free entries follow from the records taken.
+  function automatic int bank_free(int taken);
+    return NBK_BUFFER_DEPTH - ((taken > NBK_BUFFER_OUTPUT_STAGE) ? taken -
+        NBK_BUFFER_OUTPUT_STAGE : 0);
+  endfunction
+
+  function automatic void predict_held(ref logic [63:0] expected[$], output int drops,
+                                       output int saturations);
+    run_t run;
+    bit   pending = 1'b0;
+    bit   take = 1'b0;
+    int   taken = 0;
+    expected.delete();
+    drops       = 0;
+    saturations = 0;
+    foreach (sent[i]) begin
+      logic [63:0] data = sent[i];
+      logic [ 1:0] kind = kind_of(data);
+
+      // Markers
+      if (kind == NBK_REC_TIME_MARKER || kind == NBK_REC_SYNC_MARKER) begin
+        if (pending && bank_free(taken) >= 2) begin
+          expected.push_back(run_written(run));
+          taken++;
+          pending = 1'b0;
+        end else if (pending && bank_free(taken) == 1) begin
+          saturations++;
+          pending = 1'b0;
+        end
+        if (bank_free(taken) >= 1) begin
+          expected.push_back(data);
+          taken++;
+        end else begin
+          drops++;
+        end
+        continue;
+      end
+
+      // Hits and channel runs, decided at the first record
+      if (starts_item(data)) begin
+        take = !pending && bank_free(taken) > NBK_BUFFER_RESERVED;
+        if (!take) begin
+          drops++;
+          if (!pending) run = open_run(data);
+          else if (join_run(run, data)) saturations++;
+          pending = 1'b1;
+        end
+      end
+      if (take) begin
+        expected.push_back(data);
+        taken++;
+      end
+    end
+    if (pending) expected.push_back(run_written(run));
+  endfunction
+
+  task automatic check_held_phase(string name);
+    logic [63:0] expected[$];
+    int          drops;
+    int          saturations;
+    predict_held(expected, drops, saturations);
+    `NBK_CHECK_EQ(received.size(), expected.size(), $sformatf("%s: records out", name));
+    foreach (expected[i]) begin
+      if (i >= received.size()) break;
+      `NBK_CHECK_EQ(received[i], expected[i], $sformatf("%s: output %0d", name, i));
+    end
+    `NBK_CHECK_EQ(drop_pulses, drops, $sformatf("%s: BUFFER_DROP events", name));
+    `NBK_CHECK_EQ(saturated_pulses, saturations, $sformatf("%s: RUN_SATURATED events", name));
+    foreach (expected[i])
+      if (is_buffer_run(expected[i]))
+        $display("%s: buffer run at output %0d, epoch %0d, first %08h, span %0d, count %0d", name,
+                 i, expected[i][NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO],
+                 expected[i][NBK_REC_STAMP_HI:NBK_REC_STAMP_LO],
+                 expected[i][NBK_REC_SPAN_HI:NBK_REC_SPAN_LO],
+                 expected[i][NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
+    $display("%s: %0d records in, %0d out, %0d BUFFER_DROP and %0d RUN_SATURATED events", name,
+             sent.size(), received.size(), drop_pulses, saturated_pulses);
+  endtask
+
   // Scenarios
 
   task automatic hits_then_channel_run();
@@ -356,20 +493,123 @@ module nbk_buffer_tb;
     check_phase("late_joiners", held_records, 1'b0);
   endtask
 
+  // Runs across epochs and markers, with the output held
+
+  // The last buffer run out, against figures worked out from what was sent
+  task automatic check_last_run(string name, logic [1:0] epoch, logic [31:0] first, int span,
+                                int count);
+    int last = -1;
+    foreach (received[i]) if (is_buffer_run(received[i])) last = i;
+    `NBK_CHECK(last >= 0, $sformatf("%s: no buffer run left the buffer", name));
+    if (last < 0) return;
+    `NBK_CHECK_EQ(received[last][NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO], epoch, $sformatf(
+                  "%s: run epoch", name));
+    `NBK_CHECK_EQ(received[last][NBK_REC_STAMP_HI:NBK_REC_STAMP_LO], first, $sformatf(
+                  "%s: run first stamp", name));
+    `NBK_CHECK_EQ(int'(received[last][NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]), span, $sformatf(
+                  "%s: run span", name));
+    `NBK_CHECK_EQ(int'(received[last][NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]), count, $sformatf(
+                  "%s: run count", name));
+  endtask
+
+  // Runs R1 and R2 are written at the sync markers that close them and use up
+  // the four reserved entries, so the next run is pending with no entry free.
+  // The second sync puts the stamps at `next`.
+  task automatic use_reserve(logic [31:0] next);
+    stamp = $urandom;
+    fill(1'b0);
+    send_sync(int'($urandom_range(2000)) - 1000);
+    repeat (3) send_hit(1);
+    send_sync(int'(next - stamp));
+  endtask
+
+  task automatic epoch_above();
+    logic [ 1:0] epoch;
+    logic [31:0] first;
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (6) send_hit(1);
+    send_sync(-8);
+    repeat (5) send_hit(1);
+    drain();
+    check_held_phase("epoch_above");
+    check_last_run("epoch_above", epoch, first, SPAN_MAX, 11);
+  endtask
+
+  // Stamps 222 to 226 in the first epoch, then 220 on after a jump of -8
+  task automatic epoch_below();
+    logic [1:0] epoch;
+    use_reserve(32'd222);
+    epoch = phase_epoch;
+    repeat (3) send_hit(1);
+    send_sync(-8);
+    repeat (4) send_hit(1);
+    send_sync(300);
+    send_hit(1);
+    send_run(20, 1020);
+    drain();
+    check_held_phase("epoch_below");
+    check_last_run("epoch_below", epoch, 32'd222, SPAN_MAX, COUNT_MAX);
+  endtask
+
+  task automatic epoch_channel_run();
+    logic [ 1:0] epoch;
+    logic [31:0] first;
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (4) send_hit(1);
+    send_sync(100);
+    send_run(30, 5);
+    send_hit(1);
+    drain();
+    check_held_phase("epoch_channel_run");
+    check_last_run("epoch_channel_run", epoch, first, SPAN_MAX, 10);
+  endtask
+
+  // 30 hits, a dropped time marker and 50 more hits make one run of 80
+  task automatic marker_keeps_run();
+    logic [ 1:0] epoch;
+    logic [31:0] first;
+    logic [31:0] boundary = {8'($urandom_range(1, 255)), 24'd0};
+    use_reserve(boundary - 32'd60);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (30) send_hit(1);
+    send_time_marker();
+    repeat (50) send_hit(1);
+    drain();
+    check_held_phase("marker_keeps_run");
+    check_last_run("marker_keeps_run", epoch, first, 158, 80);
+  endtask
+
+  string test_name = "fold_run";
+
   initial begin
+    void'($value$plusargs("test=%s", test_name));
     void'($urandom(nbk_tb_pkg::tb_seed()));
     repeat (8) tick();
     rst = 1'b0;
     repeat (4) tick();
 
-    hits_then_channel_run();
-    channel_run_first();
-    mixed_joiners();
-    span_saturation();
-    span_saturated_by_last_run();
-    count_saturation();
-    across_wrap();
-    late_joiners();
+    case (test_name)
+      "fold_run": begin
+        hits_then_channel_run();
+        channel_run_first();
+        mixed_joiners();
+        span_saturation();
+        span_saturated_by_last_run();
+        count_saturation();
+        across_wrap();
+        late_joiners();
+      end
+      "epoch_above": epoch_above();
+      "epoch_below": epoch_below();
+      "epoch_channel_run": epoch_channel_run();
+      "marker_keeps_run": marker_keeps_run();
+      default: `NBK_ERROR($sformatf("unknown test %s", test_name));
+    endcase
 
     `NBK_FINISH;
   end
