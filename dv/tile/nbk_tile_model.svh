@@ -1201,14 +1201,16 @@ class nbk_tile_model;
 
   // A hit, or a run of `count` hits, joins a drop run. Count and span stop at
   // their largest values, and the first hit that does not fit raises the
-  // run's one RUN_SATURATED event.
+  // run's one RUN_SATURATED event. A record of a later epoch saturates the
+  // span of a buffer run whatever its stamp.
   function void join_run(int k, int source, ref hit_t run, ref bit saturated, input int count,
-                         input longint last_when);
+                         input longint last_when, input bit later_epoch = 0);
     int count_max = 2 ** NBK_RUN_COUNT_W - 1;
     longint span_max = 2 ** NBK_RUN_SPAN_W - 1;
-    bit over = run.count + count > count_max || last_when - run.when > span_max;
+    bit wide = later_epoch || last_when - run.when > span_max;
+    bit over = run.count + count > count_max || wide;
     run.count = (run.count + count > count_max) ? count_max : run.count + count;
-    run.last_when = (last_when - run.when > span_max) ? run.when + span_max : last_when;
+    run.last_when = wide ? run.when + span_max : last_when;
     if (over && !saturated) begin
       saturated = 1;
       count_error(k, NBK_ERR_RUN_SATURATED, source);
@@ -1523,7 +1525,7 @@ class nbk_tile_model;
         // one dropped record, because its hits are in CH_DROPS already
         if (hi < run_lo) begin
           join_run(k, BUFFER_RUN_SOURCE, run, run_saturated, h.run ? h.count : 1,
-                   h.run ? h.last_when : h.when);
+                   h.run ? h.last_when : h.when, h.epoch != run.epoch);
           buf_drops[k]++;
           count_error(k, NBK_ERR_BUFFER_DROP, 0);
           continue;
