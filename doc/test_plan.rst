@@ -182,6 +182,15 @@ whether a point was reached and by which tests.
      - ``cg_error_class.class_code.run_saturated``,
        ``cg_error_class.class_code.buffer_drop``
      - ``tile_markers_full``
+   * - hit-buffer run that takes records of a later epoch after a dropped
+       sync marker: the span saturated, one ``RUN_SATURATED`` event, and the
+       run counted by every trigger whose window holds its hits of either
+       epoch
+     - ``cg_error_class.class_code.run_saturated``,
+       ``cg_error_class.class_code.buffer_drop``
+     - ``tile_span_resync``, ``tile_span_epochs`` and ``tile_span_window``
+       (known failures), ``buffer_epoch_above``, ``buffer_epoch_below``,
+       ``buffer_epoch_channel_run``
    * - channel drop run in a stale epoch, in triggered and combined readout
      - ``cg_error_class.class_code.stale_epoch``
      - ``tile_markers_stale``
@@ -364,6 +373,26 @@ is dropped, and the run pending there keeps growing. ``SYNC_BASE`` and the
 SYNC correction place the loads so that each moves the time into another
 block. Each run lies in its own trigger window, which holds only dropped
 hits, so the run counts reach the controller through the summaries.
+
+The ``tile_span_*`` tests fill the root's buffer in the same way and then
+send three syncs with correction 0, so every load takes the time back to
+``SYNC_BASE`` plus the cycles since its commit and no time marker is made.
+The markers of the first two syncs each close a run and together use up the
+four reserved entries. The marker of the third sync (C) finds no entry free
+and is dropped, so the hits of epoch C join the pending run R3 and saturate
+its span. Their stamps lie above R3's first stamp. Every trigger whose window
+holds hits of R3, in epoch B or C, must count the whole run. A saturated run
+is decided only once its first stamp plus 2^17 - 1 is decidable, so each
+test runs about 265,000 cycles.
+
+``tile_span_epochs`` has a trigger come in epoch C over hits of epoch C
+only. ``tile_span_window`` sets ``POST`` to 2,000 and has the trigger come in
+epoch B, with a window that starts after R3's hits of epoch B and reaches
+over those of epoch C. The chip does not send the summary of a trigger whose
+``T + POST`` lies after the load of C until a later sync marker passes its
+matcher, so both tests are registered as known failures. ``tile_span_resync``
+holds both triggers and sends a fourth sync once R3 is decided, after which
+every summary must count R3.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
@@ -575,6 +604,58 @@ chip's own test mode ends but reaches a parent port that is still in PRBS.
 The receiver of a port in PRBS passes what it takes only to its checker, so
 that reply is lost, and the test finds it on the line instead, arriving
 before the parent's mode can have ended.
+
+Hit buffer bench
+----------------
+
+The hit buffer bench (``buffer_tb``) drives records into the unit's input
+one per cycle, as the merge does, and takes the output with a random ready
+that is high in three cycles of four on average. Every test first fills the
+buffer with the output held. The banks take single records until 2,044
+entries are used and the output stage holds three more, so the first 2,047
+records are taken and the next ones open a buffer run with four entries
+free.
+
+``buffer_fold_run`` then releases the output and expects the taken records,
+one buffer run folded from the dropped ones and the records taken after it.
+Its scenarios cover channel runs that join, span and count saturation, a run
+across the counter wrap and hits that arrive while the buffer drains.
+
+The other tests keep the output held until every record is in, so the free
+entries follow from the records taken. The bench model predicts the whole
+output from the rules of the hit buffer. A marker writes the pending run
+ahead of itself with two or more entries free, discards it with one and is
+dropped with none, and every hit or channel run that arrives while a run is
+pending joins it. The test compares every output record and the numbers of
+``BUFFER_DROP`` and ``RUN_SATURATED`` pulses exactly, where a dropped hit,
+channel run or marker counts one. It also checks the last run against its
+epoch, first stamp, span and count worked out from the records sent. In
+each of these tests two sync markers first close a run each and use up the
+four reserved entries, so the run under test is pending with no entry free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - test
+     - records after the reserved entries are used
+     - last run
+   * - ``buffer_epoch_above``
+     - 6 hits, a dropped sync marker with a jump of -8, 5 hits with stamps
+       above the run's first stamp
+     - span 2^17 - 1, count 11, one ``RUN_SATURATED``
+   * - ``buffer_epoch_below``
+     - hits stamped 222 to 226, a dropped sync marker with a jump of -8,
+       hits stamped 220 to 226, a second dropped sync marker, a hit and a
+       channel run of 1,020 hits
+     - span 2^17 - 1, count 1023, one ``RUN_SATURATED``
+   * - ``buffer_epoch_channel_run``
+     - 4 hits, a dropped sync marker with a jump of +100, a channel run of
+       5 hits and a hit
+     - span 2^17 - 1, count 10, one ``RUN_SATURATED``
+   * - ``buffer_marker_keeps_run``
+     - 30 hits, a dropped time marker and 50 hits, all in one epoch
+     - span 158, count 80, no ``RUN_SATURATED``
 
 Fine-time sampler
 -----------------
