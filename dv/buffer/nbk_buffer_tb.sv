@@ -316,9 +316,7 @@ module nbk_buffer_tb;
                drop_pulses,
                dropped_hits,
                dropped_runs));
-    if (saturated)
-      `NBK_CHECK(saturated_pulses > 0, $sformatf("%s: no RUN_SATURATED for a saturated run", name));
-    else `NBK_CHECK_EQ(saturated_pulses, 0, $sformatf("%s: RUN_SATURATED pulses", name));
+    `NBK_CHECK_EQ(saturated_pulses, saturated ? 1 : 0, $sformatf("%s: RUN_SATURATED pulses", name));
 
     $display("%s: %0d taken, run of %0d records (%0d hits, %0d channel runs), span %0d, count %0d",
              name, run_index, resume - run_index, dropped_hits, dropped_runs,
