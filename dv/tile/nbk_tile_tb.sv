@@ -1139,6 +1139,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_periodic.svh"
   `include "nbk_tile_flush.svh"
   `include "nbk_tile_tags.svh"
+  `include "nbk_tile_span.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1228,6 +1229,7 @@ module nbk_tile_tb #(
       else if (has_prefix(test_name, "tile_periodic_")) run_periodic_test(test_name);
       else if (has_prefix(test_name, "tile_flush_")) run_flush_test(test_name);
       else if (has_prefix(test_name, "tile_tags_")) run_tags_test(test_name);
+      else if (has_prefix(test_name, "tile_span_")) run_span_test(test_name);
       else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();
