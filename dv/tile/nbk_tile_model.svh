@@ -197,6 +197,8 @@ class nbk_tile_model;
   logic [65:0] alternate_of [logic [65:0]];
   int error_events [MAX_CHIPS][NBK_NUM_ERR_CLASSES];
   bit error_sources [MAX_CHIPS][NBK_NUM_ERR_CLASSES][64];
+  // adc_done pulses a test asked of the converter model in this window, when * 64 + channel
+  longint late_asked [MAX_CHIPS][$];
 
   // Observed packets of the current window, by chip index
   record_t seen [MAX_CHIPS][$];
@@ -352,6 +354,10 @@ class nbk_tile_model;
     discs[k].push_back('{channel: channel, when: when, offset_ps: offset_ps});
   endfunction
 
+  function void note_late_done(int k, int channel, longint when);
+    late_asked[k].push_back(when * 64 + longint'(channel));
+  endfunction
+
   // -------------------------------------------------------------------
   // Fine time
   // -------------------------------------------------------------------
@@ -468,6 +474,7 @@ class nbk_tile_model;
   function void start_window();
     for (int k = 0; k < num_chips; k++) begin
       discs[k].delete();
+      late_asked[k].delete();
       seen[k].delete();
       seen_errors[k].delete();
       seen_loss[k].delete();
@@ -956,6 +963,27 @@ class nbk_tile_model;
     longint last = now_edge();
 
     foreach (conversions[k][i]) conv[conversions[k][i].channel].push_back(conversions[k][i]);
+
+    // Asked pulses, each one event. One that meets a conversion of its channel
+    // would be taken as that conversion's answer, which the model does not follow.
+    foreach (late_asked[k][i]) begin
+      automatic int c = int'(late_asked[k][i] % 64);
+      automatic longint when = late_asked[k][i] / 64;
+      automatic bit clash = 0;
+      foreach (late_done_requests[k][j])
+        if (longint'(late_done_requests[k][j]) == late_asked[k][i])
+          fail($sformatf("chip %0d channel %0d: adc_done asked for cycle %0d was not driven", k, c,
+                         when));
+      foreach (conv[c][j])
+        if (when >= conv[c][j].start_when && when <= conv[c][j].done_when) clash = 1;
+      if (clash) begin
+        fail($sformatf("model: chip %0d channel %0d adc_done asked for cycle %0d during a conversion",
+                       k, c, when));
+        continue;
+      end
+      ch_late_done[k][c]++;
+      count_error(k, NBK_ERR_LATE_DONE, c);
+    end
     for (int c = 0; c < NBK_NUM_CHANNELS; c++) begin
       seq_from[c].push_back(-1);
       seq_to[c].push_back(busy_until[k][c]);
