@@ -185,6 +185,14 @@ whether a point was reached and by which tests.
    * - channel drop run in a stale epoch, in triggered and combined readout
      - ``cg_error_class.class_code.stale_epoch``
      - ``tile_markers_stale``
+   * - error events of one class on every channel in the same cycle,
+       and several such cycles within one report gap
+     - ``cg_error_class.class_code.late_done``,
+       ``cg_error_class.class_code.conv_timeout``,
+       ``cg_error_class.class_code.channel_drop`` (no point of their own)
+     - ``tile_errors_late_done``, ``tile_errors_channel_drop`` and their
+       8-channel versions ``tile_errors_late_done_8`` and
+       ``tile_errors_channel_drop_8``
    * - tile time reaching 2^24 from reset without a sync
      - ``cg_packet_type.packet.time_marker`` (no point of its own)
      - ``tile_markers_reset``, registered only with ``TILE_TARGETS=1``
@@ -408,6 +416,26 @@ with a channel run folded in, one at ``RUN_ROOM`` 16 during the drain, and
 one at ``RUN_ROOM`` 2047 that stays pending until the buffer is empty and
 saturates past 1023 hits.
 ``tile_overflow_saturate`` saturates a channel run with ``HORIZON`` 16384.
+
+The ``tile_errors_*`` tests give every channel of every chip an error event
+in the same cycle. ``tile_errors_late_done`` drives ``adc_done`` on every
+channel with no conversion running in three cycles 400 cycles apart, so the
+first LATE_DONE report leaves after the first cycle and the next one must
+carry the other two. A cross trigger then meets a converter that takes 24
+cycles with ``CONV_TIMEOUT`` at 16, so every channel aborts in one cycle
+(CONV_TIMEOUT) and its answer comes late in one cycle (LATE_DONE).
+``tile_errors_channel_drop`` starts every channel with seven cross triggers
+20 cycles apart and 3-cycle conversions. The first four fill the channel
+FIFOs, and each of the last three drops a hit on every channel in one cycle.
+A trigger whose window holds only the drop runs counts them in its summary.
+Both run in triggered readout, so the hits themselves never reach the
+controller and the tests stay short. In each, the reports of a class must
+add up to the model's count, the model must count the events the stimulus
+makes, one report must carry more than one cycle's events, and
+``CH_LATE_DONE`` and ``CH_TIMEOUTS``, or ``CH_HITS`` and ``CH_DROPS``, are
+read for every channel. The 64-channel tests run on ``tile_1x1`` and the
+8-channel versions on ``tile_2x2_8``, where the reports of the lower chips
+also pass the router of the chips above.
 
 Flow control
 ~~~~~~~~~~~~

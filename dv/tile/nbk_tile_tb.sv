@@ -1136,6 +1136,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_markers.svh"
   `include "nbk_tile_fine.svh"
   `include "nbk_tile_delta.svh"
+  `include "nbk_tile_errors.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1222,6 +1223,7 @@ module nbk_tile_tb #(
       else if (has_prefix(test_name, "tile_markers_")) run_markers_test(test_name);
       else if (has_prefix(test_name, "tile_fine_")) run_fine_test(test_name);
       else if (has_prefix(test_name, "tile_delta_")) run_delta_test(test_name);
+      else if (has_prefix(test_name, "tile_errors_")) run_errors_test(test_name);
       else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();

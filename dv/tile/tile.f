@@ -15,6 +15,7 @@
 +incdir+dv/tile_markers
 +incdir+dv/tile_fine
 +incdir+dv/tile_delta
++incdir+dv/tile_errors
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
