@@ -25,7 +25,8 @@ endtask
 // Every report of one class must sum to the model's count, which check_window
 // has compared. Here the model must also count `cycles` events per channel,
 // and one report must carry more than one cycle's events, or the stimulus
-// did not reach the case.
+// did not reach the case. Every cycle with events has one on every channel,
+// so each report names channel 0, the lowest of its first cycle.
 function automatic void check_cycle_counts(string what, int class_id, int cycles);
   for (int k = 0; k < CHIPS; k++) begin
     int reports = 0;
@@ -37,6 +38,9 @@ function automatic void check_cycle_counts(string what, int class_id, int cycles
       if (p[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO] != 4'(class_id)) continue;
       reports++;
       total += count;
+      check(p[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO] == '0,
+            $sformatf("%s: chip %0d class %0d report names source %0d, expected channel 0", what,
+                      k, class_id, p[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]));
       if (count > largest) largest = count;
     end
     $display("%s: chip %0d class %0d: %0d reports count %0d events, the largest %0d, the model %0d",
