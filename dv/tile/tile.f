@@ -19,6 +19,7 @@
 +incdir+dv/tile_flush
 +incdir+dv/tile_tags
 +incdir+dv/tile_span
++incdir+dv/tile_errors
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
