@@ -38,18 +38,6 @@ test reaches.
      - Each unit is laid out alone and sees its neighbours only through
        those budgets, and 39 unit outputs are not driven from a flop
        (``make unit-ports``).
-   * - The router with loss markers does not pass ``make pnr-unit``. Its
-       second layout kept one Metal1 spacing violation through more than 30
-       iterations of detailed routing, with a worst setup slack of
-       +0.087 ns after the repair at CTS.
-     - The first layout missed 64 MHz by 1.2 to 1.5 ns on the path from the
-       transmitter's ready into the loss marker's count and CRC, which the
-       port then split. The matcher cleared the same kind of violation with
-       one site of padding in detailed placement, which has not been tried
-       on the router.
-   * - The hit buffer and the error collector were laid out with earlier port
-       settle times.
-     - They were timed against the final constraints but not laid out again.
    * - The phase spread is known only for the channel array laid out alone
        at 8 channels, and the DLL's own phase error is not in the figure.
      - In the whole chip the tree of ``clk`` spans every unit, while the
@@ -75,9 +63,10 @@ test reaches.
        the write's reply and on after the sync marker.
      - The gate-level test has one ``MODE.fine`` write and one sync.
    * - The target runs (``make align-target``, ``make throughput-target``,
-       ``make burst-target`` and ``make route-target``) have not been run
-       with fine time.
-     - They run outside CI and were last run on the release 1.0 RTL.
+       ``make burst-target`` and ``make route-target``) run with fine time
+       off, and only the throughput run also with delta coding on.
+     - Their tests set the modes of release 1.0. Fine time and delta coding
+       are tested on the tile by their own tests in CI.
    * - An injection that fires while its channel still holds an earlier one
        replaces it, and the earlier injection writes no entry.
      - This takes two crossings of ``INJ_TIME`` within the wait, which only a
@@ -349,9 +338,13 @@ test reaches.
        on one seed, in triggered readout only.
      - ``tile_markers_full`` is the only test of it, and in triggered
        readout a run shows only as a summary's drop count.
-   * - No test drops a sync marker.
-     - The specification does not say what the matcher does with the Δ of a
-       sync whose marker it never reads.
+   * - ``tile_span_epochs`` and ``tile_span_window`` fail and are listed
+       as known failures. A trigger whose ``T + POST`` lies after the load of
+       a sync whose marker the full hit buffer dropped gets no summary until
+       a later sync marker passes the matcher.
+     - The matcher never reads that sync's Δ, and the specification does not
+       say what it does with it. ``tile_span_resync`` passes only because it
+       sends a fourth sync once the run is decided.
    * - A buffer run in a stale epoch is not tested.
      - ``tile_markers_stale`` covers a channel drop run only.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over
@@ -550,3 +543,41 @@ test reaches.
    * - The split of the configuration unit into its command pipeline and its
        register file was shown equivalent by Yosys ``equiv_induct`` only.
      - eqy's partition step did not finish within 25 minutes.
+   * - The lowest-ID tests run live IDs more than eight apart and across
+       ID 127, but never live IDs that span 128 or more, and the matcher's
+       check that stage 4 picks exactly one matching slot rests on the
+       argument that a hit's matching and oldest live slots cannot retire
+       while it waits there.
+     - ``matcher_spread`` draws skipped IDs of up to 12 at random, and the
+       check runs in simulation only. ``tile_tags_lowest_id`` runs on the
+       root chip alone with TRIGs 200 cycles apart.
+   * - ``matcher_spread`` never reaches a hit for which the order of
+       acceptance and the order of IDs differ.
+     - Only the directed case of a full turn of the ID ring in
+       ``matcher_lowest_id`` and ``tile_tags_lowest_id`` reaches it.
+   * - ``tile_flush_link_reset`` checks that the flush marker goes ahead of
+       every other packet only as no other packet on the old port, and it
+       runs one seed, one leaf chip and one failover mask. Clearing hold by
+       the old parent's ``FIFO_LEVEL`` is not run after such a failover.
+     - The leaf chip's ``COMMAND_MASK`` is empty, so nothing else is routed
+       to that port. Its bound of 1,000 cycles on the marker's start is the
+       testbench's own.
+   * - The tile model counts a test's extra ``adc_done`` pulses only where
+       they fall outside a conversion of their channel, and its cross and
+       periodic starts loop over 64 channels at every chip width.
+     - The ``tile_errors_*`` tests place their pulses outside conversions and
+       enable only the chip's own channels.
+   * - The ``tile_errors_*`` tests check the sum of a class's report counts
+       and that one report spans more than one cycle's events, not how the
+       events split between reports, and no count of theirs saturates at
+       ``FFFF``.
+     - The split depends on when the first report leaves.
+   * - The tile model's buffer run takes the last stamp of the record that
+       joins it, not the later of the two, and ``buffer_fold_run`` accepts a
+       range of ``BUFFER_DROP`` pulses for joining channel runs.
+     - No test joins a hit after a channel run with a longer span. The
+       ``buffer_epoch_*`` tests check exactly one pulse per channel run.
+   * - The matcher and review designer benches drive the 48-bit error count
+       bus of release 1.0 into the wider ports.
+     - They tie it to zero, which the existing width waiver of those benches
+       extends.
