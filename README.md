@@ -99,7 +99,11 @@ Debian packages of the build (`ccache` among them).
 ## Results
 
 Layout slack is given as setup at the slow / fast corner and hold at the
-fast / slow corner. The open items are in Known issues.
+fast / slow corner. A commit in a row is the tree that the figure was
+measured on, or for a layout made before this release the commit that
+recorded it. No unit's RTL has changed since its row's commit, apart from
+constants added to the include file. The layouts are new runs of the flow,
+so no ECO or metal-change script is kept. The open items are in Known issues.
 
 | check | required | measured | make target |
 |---|---|---|---|
@@ -107,20 +111,20 @@ fast / slow corner. The open items are in Known issues.
 | flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels | reported | 425,493 (6.38 mm² with both SRAM macros); channel array 189,059, configuration 78,271 (register file 75,733, command pipeline 2,538), merge 55,124, matcher 34,694, router 21,627, link receivers 13,451 and transmitters 8,447 (four each), timing 10,090, packet builder 7,905, hit buffer 4,006, error collector 2,797, top-level glue 22 | `make synth` |
-| setup slack at 64 MHz before layout, slow / fast corner | not negative | +3.225 ns slow, +3.480 ns fast, on the phase-3 crossing into `clk` in every channel; the hit buffer's worst path +7.576 ns | `make synth` |
-| hold slack before layout, fast / slow corner | not negative | -0.250 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (185 and 207 cells) | `make synth` |
-| gate-level netlist at 8 channels, from X | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 270 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
-| layout of the hit buffer (both SRAM macros, 6,309 cells) | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.040 / +1.993 ns, hold +0.049 / +0.080 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
-| layout of the link transmitter (3,083 cells), `rst` at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
-| layout of the link receiver (4,851 cells), `rst` at depth 1 | the same | passes: setup +0.513 / +1.794 ns, hold +0.131 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
-| layout of the error collector at 64 channels (3,443 cells) | the same | passes: setup +0.566 / +1.818 ns, hold +0.272 / +0.383 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
-| layout of the timing unit (14,361 cells) | the same | passes: setup +0.405 / +1.724 ns, hold +0.163 / +0.538 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
-| layout of the packet builder with delta-coded pairs (10,093 cells) | the same | passes: setup +0.282 / +1.452 ns, hold +0.097 / +0.321 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router with loss markers | the same | misses: one Metal1 spacing violation left after more than 30 iterations of detailed routing; worst setup slack +0.087 ns after the repair at CTS (see Known issues) | `make pnr-unit PNR_UNIT=nbk_router` |
-| layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
+| cells of the chip at 64 channels, at b9a30a3 | reported | 432,081 (6.45 mm² with both SRAM macros); channel array 189,232, configuration 78,483 (register file 75,945, command pipeline 2,538), merge 55,124, matcher 35,388, router 25,852, link receivers 13,458 and transmitters 8,453 (four each), timing 10,229, packet builder 8,598, hit buffer 3,923, error collector 3,319, top-level glue 22 | `make synth` |
+| setup slack at 64 MHz before layout, slow / fast corner, at b9a30a3 | not negative | +3.225 ns slow, +3.480 ns fast, on the phase-3 crossing into `clk` in every channel; the hit buffer's worst path +7.576 ns | `make synth` |
+| hold slack before layout, fast / slow corner, at b9a30a3 | not negative | -0.249 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (202 and 201 cells) | `make synth` |
+| gate-level netlist at 8 channels, from X, at b9a30a3 | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 1,547 s on a loaded machine; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
+| layout of the hit buffer (both SRAM macros, 6,400 cells), at a0b247b | every net routed, 0 DRC, slack not negative at both corners | passes: setup +0.634 / +1.842 ns, hold +0.035 / +0.493 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
+| layout of the link transmitter (3,083 cells), `rst` at depth 1, at 57f211b | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
+| layout of the link receiver (4,850 cells), `rst` at depth 1, at a0b247b | the same | passes: setup +0.491 / +1.784 ns, hold +0.130 / +0.338 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
+| layout of the error collector at 64 channels (3,464 cells), at 3b5b2fd | the same | passes: setup +0.594 / +1.795 ns, hold +0.293 / +0.362 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
+| layout of the timing unit (14,415 cells), at a0b247b | the same | passes: setup +0.403 / +1.711 ns, hold +0.186 / +0.599 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
+| layout of the packet builder (11,013 cells), at 3b5b2fd | the same | passes: setup +0.323 / +1.463 ns, hold +0.052 / +0.284 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
+| layout of the router (38,777 cells), at a0b247b | the same | passes: setup +0.159 / +0.507 ns, hold +0.044 / +0.440 ns | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the merge at 16 channels (25,405 cells), at 69885a5 | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (41,955 cells) | the same | passes: setup +1.168 / +2.114 ns, hold +0.062 / +0.447 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
-| layout of the configuration unit at 8 channels (48,731 cells) | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
+| layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
 | layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
