@@ -173,7 +173,8 @@ whether a point was reached and by which tests.
        to 1001, 1001 to 2501, and 2501 to 1777 followed by a sync)
      - none of its own
      - ``tile_periodic_new_period``, which checks every firing of the root
-       against the rule, the model and ``adc_start``
+       against the rule, the model and ``adc_start``, and
+       ``timing_design_smoke`` (a change from 256 to 300 just before a sync)
    * - receive-phase re-pick between probe and sync
      - ``c_repick_between_probe_and_sync``
      - ``tile_repick_relock``, ``tile_probe_step``
@@ -183,7 +184,8 @@ whether a point was reached and by which tests.
    * - lowest matching ID with live IDs more than eight apart, across ID
        127 and a turn of the ID ring (see `Lowest matching trigger ID`_)
      - no point of its own
-     - ``matcher_lowest_id``, ``matcher_spread``, ``tile_tags_lowest_id``
+     - ``matcher_lowest_id``, ``matcher_spread``, ``tile_tags_lowest_id``,
+       ``matcher_design_spread``
    * - data FIFO overflow from a far end that ignores XOFF
      - ``cg_error_class.class_code.fifo_overflow``
      - ``tile_queue_overflow``
@@ -212,7 +214,9 @@ whether a point was reached and by which tests.
        ``cg_error_class.class_code.channel_drop`` (no point of their own)
      - ``tile_errors_late_done``, ``tile_errors_channel_drop`` and their
        8-channel versions ``tile_errors_late_done_8`` and
-       ``tile_errors_channel_drop_8``
+       ``tile_errors_channel_drop_8``, and ``builder_design_event_counts``
+       (64 and 65 events of a class in one cycle at the packet builder's
+       inputs, against the bench's model of the error collector)
    * - tile time reaching 2^24 from reset without a sync
      - ``cg_packet_type.packet.time_marker`` (no point of its own)
      - ``tile_markers_reset``, registered only with ``TILE_TARGETS=1``
