@@ -123,7 +123,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the packet builder (11,013 cells), at 3b5b2fd | the same | passes: setup +0.323 / +1.463 ns, hold +0.052 / +0.284 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (38,777 cells), at a0b247b | the same | passes: setup +0.159 / +0.507 ns, hold +0.044 / +0.440 ns | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells), at 69885a5 | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (41,955 cells) | the same | passes: setup +1.168 / +2.114 ns, hold +0.062 / +0.447 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher (42,551 cells), at 3b5b2fd | the same | passes: setup +1.315 / +2.116 ns, hold +0.044 / +0.491 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
 | layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
