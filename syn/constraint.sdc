@@ -173,14 +173,38 @@ set_load 0.02 [all_outputs]
 # rst_n only reaches the reset synchronizer, which asserts at once and
 # releases on the clock. disc and link_rx are sampled by two-flop
 # synchronizers, disc on clk and on every phase clock. Paths from these pins
-# to the first stage are never timed.
+# to a first stage are never timed against a clock.
 # A unit laid out alone may lack these pins.
 set reset_pins [get_ports -quiet rst_n]
 set async_pins [get_ports -quiet {disc link_rx}]
-set first_stages [get_cells -quiet -hierarchical *sync_meta_reg*]
+set first_stages {}
+set sampling_flops {}
+foreach cell [get_cells -quiet -hierarchical *sync_meta_reg*] {
+  if {[string match *disc_sampler* [get_full_name $cell]]} {
+    lappend sampling_flops $cell
+  } else {
+    lappend first_stages $cell
+  }
+}
 if {[llength $reset_pins] > 0} {
   set_false_path -from $reset_pins
 }
 if {[llength $async_pins] > 0 && [llength $first_stages] > 0} {
   set_false_path -from $async_pins -to $first_stages
+}
+
+# Phase sampling flops
+# The first stages on disc, four a channel, set the fine-time bin edges, and
+# a bin edge is the clock arrival at the flop less the arrival of disc at its
+# D pin. Instead of cutting these paths we bound them with a max delay that
+# leaves clock latency out, so placement and repair keep disc short to all
+# four. The bound counts from the clk edge that the input delay refers to,
+# which leaves 0.6 ns for the wire, the input buffer and the setup time.
+# Hold stays cut because disc has no relation to any clock.
+set disc_sample_max 0.6
+set disc_pins [get_ports -quiet disc]
+if {[llength $disc_pins] > 0 && [llength $sampling_flops] > 0} {
+  set_max_delay -ignore_clock_latency [expr {$input_max + $disc_sample_max}] \
+    -from $disc_pins -to $sampling_flops
+  set_false_path -hold -from $disc_pins -to $sampling_flops
 }
