@@ -1,4 +1,4 @@
-# Clock arrival spread of each channel's four sampling phases at one corner
+# Spread of each channel's four sampling instants at one corner
 
 set budget_ps 390.0
 set corner $::env(TIMING_CORNER)
@@ -133,9 +133,11 @@ if {![regexp {Found ([0-9]+) unannotated drivers} $annotation]} {
   fail "report_parasitic_annotation gave no count"
 }
 
-# Drivers from a clock pin back to its port, through buffers and inverters
-proc clock_path {pin} {
+# Drivers from an input pin back to its port, through buffers and
+# inverters, and the number of inversions on the way
+proc port_path {pin} {
   set drivers {}
+  set inversions 0
   for {set level 0} {$level < 100} {incr level} {
     set net [get_nets -quiet -of_objects $pin]
     if {[llength $net] != 1} {
@@ -147,28 +149,55 @@ proc clock_path {pin} {
       fail "net [get_full_name $net] has [expr {[llength $ports] + [llength $outputs]}] drivers"
     }
     if {[llength $ports] == 1} {
-      return [list [get_full_name $ports] [linsert $drivers 0 [get_full_name $ports]]]
+      set root [get_full_name $ports]
+      return [list $root [linsert $drivers 0 $root] $inversions]
     }
     set drivers [linsert $drivers 0 [get_full_name $outputs]]
-    set inputs [get_pins -quiet -of_objects [get_cells -of_objects $outputs] \
-      -filter "direction == input"]
+    set cell [get_cells -of_objects $outputs]
+    set library_cell [get_property $cell liberty_cell]
+    if {[get_property $library_cell is_inverter]} {
+      incr inversions
+    } elseif {![get_property $library_cell is_buffer]} {
+      fail "[get_full_name $pin] is reached through [get_full_name $cell] ([get_name $library_cell]), neither a buffer nor an inverter"
+    }
+    set inputs [get_pins -quiet -of_objects $cell -filter "direction == input"]
     if {[llength $inputs] != 1} {
-      fail "the clock of [get_full_name $pin] passes [get_full_name $outputs], a cell with [llength $inputs] inputs"
+      fail "[get_full_name $pin] is reached through [get_full_name $cell], a cell with [llength $inputs] inputs"
     }
     set pin $inputs
   }
-  fail "the clock path of [get_full_name $pin] is over 100 cells deep"
+  fail "the path to [get_full_name $pin] is over 100 cells deep"
+}
+
+proc check_annotated {drivers what} {
+  global unannotated
+  foreach driver $drivers {
+    if {[dict exists $unannotated $driver]} {
+      fail "the $what net driven by $driver has no parasitics"
+    }
+  }
 }
 
 # Arrivals
-# The rising edge's arrival at the clock pin holds the source latency and the
-# propagated tree. Early and late arrivals must agree, because the report
-# gives one arrival a flop.
-set rows {}
-set worst_ps -1.0
-set worst_channel ""
+# The clock figure is the rising edge's arrival at the clock pin less the
+# ideal edge, which holds the source latency and the propagated tree. The
+# data figure is the delay of a rising disc from its port to the D pin, so
+# the input delay, which differs between early and late, drops out. The
+# sampling instant, the bin edge, is the clock figure less the data figure.
+set kinds {sampling clock data}
+set rows [dict create]
+set worst [dict create]
+foreach kind $kinds {
+  dict set worst $kind [list -1.0 ""]
+}
 foreach channel $channels {
-  set values {}
+  set values [dict create sampling {} clock {} data {}]
+  # A layout of one channel may name its port disc without an index
+  if {$disc_ports == 1} {
+    set disc_names [list disc "disc\[$channel\]"]
+  } else {
+    set disc_names [list "disc\[$channel\]"]
+  }
   for {set phase 0} {$phase < 4} {incr phase} {
     set pin [lindex [dict get $flops $channel] $phase 1]
     set name [get_full_name $pin]
@@ -181,57 +210,106 @@ foreach channel $channels {
       fail "$name is clocked by {$clocks}, not by $wanted"
     }
 
-    lassign [clock_path $pin] root drivers
+    # Clock
+    lassign [port_path $pin] root drivers
     if {$root ne [lindex $root_ports $phase]} {
       fail "the clock of $name comes from port $root, not [lindex $root_ports $phase]"
     }
-    foreach driver $drivers {
-      if {[dict exists $unannotated $driver]} {
-        fail "the clock net driven by $driver has no parasitics"
-      }
-    }
-
+    check_annotated $drivers clock
     set late [number [get_property $pin arrival_max_rise] "the late arrival at $name"]
     set early [number [get_property $pin arrival_min_rise] "the early arrival at $name"]
     if {abs($late - $early) > 0.0005} {
       fail "early and late arrivals at $name differ ($early and $late ns)"
     }
-    set value_ps [expr {($late - [lindex $edges $phase]) * 1000.0}]
-    lappend values $value_ps
-    puts [format "channel %d phase %d %s arrival %.4f ns latency %.1f ps, %d cells from %s" \
-      $channel $phase $name $late $value_ps [expr {[llength $drivers] - 1}] $root]
+    set clock_ps [expr {($late - [lindex $edges $phase]) * 1000.0}]
+
+    # Data
+    set cell [get_cells -of_objects $pin]
+    set data_pin [get_pins -quiet -of_objects $cell -filter "lib_pin_name == D"]
+    if {[llength $data_pin] != 1} {
+      fail "[get_full_name $cell] has no single D pin"
+    }
+    set data_name [get_full_name $data_pin]
+    lassign [port_path $data_pin] data_root data_drivers inversions
+    if {[lsearch -exact $disc_names $data_root] < 0} {
+      fail "$data_name is driven from port $data_root, not [lindex $disc_names end]"
+    }
+    check_annotated $data_drivers data
+    set port_pin [sta::find_pin $data_root]
+    if {$port_pin eq "NULL" || $port_pin eq ""} {
+      fail "port $data_root has no pin"
+    }
+    set data_edge [expr {$inversions % 2 == 0 ? "rise" : "fall"}]
+    set delays {}
+    foreach limit {max min} {
+      set at_flop [number [get_property $data_pin arrival_${limit}_$data_edge] \
+        "the $limit arrival at $data_name"]
+      set at_port [number [get_property $port_pin arrival_${limit}_rise] \
+        "the $limit arrival at port $data_root"]
+      lappend delays [expr {$at_flop - $at_port}]
+    }
+    lassign $delays late early
+    if {abs($late - $early) > 0.0005} {
+      fail "early and late delays from $data_root to $data_name differ ($early and $late ns)"
+    }
+    set data_ps [expr {$late * 1000.0}]
+
+    set sampling_ps [expr {$clock_ps - $data_ps}]
+    dict lappend values clock $clock_ps
+    dict lappend values data $data_ps
+    dict lappend values sampling $sampling_ps
+    puts [format "channel %d phase %d %s clock %.1f ps through %d cells from %s, data %.1f ps through %d cells from %s, sampling %.1f ps" \
+      $channel $phase $name $clock_ps [expr {[llength $drivers] - 1}] $root \
+      $data_ps [expr {[llength $data_drivers] - 1}] $data_root $sampling_ps]
   }
-  set spread_ps [expr {[tcl::mathfunc::max {*}$values] - [tcl::mathfunc::min {*}$values]}]
-  lappend rows [list $channel $values $spread_ps]
-  if {$spread_ps > $worst_ps} {
-    set worst_ps $spread_ps
-    set worst_channel $channel
+
+  foreach kind $kinds {
+    set four [dict get $values $kind]
+    set spread_ps [expr {[tcl::mathfunc::max {*}$four] - [tcl::mathfunc::min {*}$four]}]
+    dict lappend rows $kind [list $channel $four $spread_ps]
+    if {$spread_ps > [lindex [dict get $worst $kind] 0]} {
+      dict set worst $kind [list $spread_ps $channel]
+    }
   }
 }
+lassign [dict get $worst sampling] worst_ps worst_channel
 set result [expr {$worst_ps <= $budget_ps ? "PASS" : "FAIL"}]
 
 # Report
-set out [open $::env(SPREAD_OUT) w]
-puts "Phase clock arrival less p x T/4 at $corner (ps)"
-puts [format "  %7s  %7s  %7s  %7s  %7s  %7s" channel phase0 phase1 phase2 phase3 spread]
-foreach row $rows {
-  lassign $row channel values spread_ps
-  set fields [list $channel]
-  foreach value $values {
-    lappend fields [format %.1f $value]
-  }
-  lappend fields [format %.1f $spread_ps]
-  puts $out "$corner phase_spread_channel [join $fields]"
-  puts [format "  %7s  %7s  %7s  %7s  %7s  %7s" {*}$fields]
+set titles {
+  sampling "Sampling instant, clock less data"
+  clock "Clock arrival less p x T/4"
+  data "Delay of disc from its port"
 }
-puts $out "$corner phase_spread_channels [llength $rows]"
-puts $out "$corner phase_spread_worst_ps [format %.1f $worst_ps]"
-puts $out "$corner phase_spread_worst_channel $worst_channel"
+set out [open $::env(SPREAD_OUT) w]
+foreach kind $kinds {
+  puts "[dict get $titles $kind] at $corner (ps)"
+  puts [format "  %7s  %7s  %7s  %7s  %7s  %7s" channel phase0 phase1 phase2 phase3 spread]
+  foreach row [dict get $rows $kind] {
+    lassign $row channel four spread_ps
+    set fields [list $channel]
+    foreach value $four {
+      lappend fields [format %.1f $value]
+    }
+    lappend fields [format %.1f $spread_ps]
+    puts $out "$corner ${kind}_channel [join $fields]"
+    puts [format "  %7s  %7s  %7s  %7s  %7s  %7s" {*}$fields]
+  }
+}
+puts $out "$corner phase_spread_channels [llength $channels]"
+foreach kind {sampling clock} {
+  lassign [dict get $worst $kind] kind_ps kind_channel
+  puts $out "$corner ${kind}_spread_worst_ps [format %.1f $kind_ps]"
+  puts $out "$corner ${kind}_spread_worst_channel $kind_channel"
+}
 puts $out "$corner phase_spread_budget_ps [format %.0f $budget_ps]"
 puts $out "$corner phase_spread_result $result"
 close $out
-puts [format "worst spread at %s %.1f ps in channel %s, budget %.0f ps, %s" \
+lassign [dict get $worst clock] clock_worst_ps clock_worst_channel
+puts [format "worst sampling spread at %s %.1f ps in channel %s, budget %.0f ps, %s" \
   $corner $worst_ps $worst_channel $budget_ps $result]
+puts [format "worst clock spread at %s %.1f ps in channel %s" \
+  $corner $clock_worst_ps $clock_worst_channel]
 
 if {$result ne "PASS"} {
   exit 2

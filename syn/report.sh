@@ -44,55 +44,120 @@ slack_check() {
   fi
 }
 
-# Phase spread of one corner from syn/phase_spread.tcl. The worst spread and
-# the verdict are worked out again from the channel rows, which are rounded
-# to 0.1 ps, and must agree with the script's.
-spread_figures() {
-  local corner=$1 file=$2 check
-  if ! check=$(awk -v corner="$corner" '
+# Phase spread of one corner from syn/phase_spread.tcl. Every channel has a
+# row of sampling instants, of clock arrivals and of disc delays, rounded to
+# 0.1 ps. Each sampling instant must be its clock arrival less its delay, and
+# the spreads, the worst figures and the verdict are worked out again from
+# the rows and must agree with the script's. Prints the worst sampling
+# spread, the budget, the verdict, the worst channel and the same for the
+# clock arrivals.
+spread_check() {
+  awk -v corner="$1" '
     function number(value) { return value ~ /^-?[0-9]+(\.[0-9]+)?$/ }
+    function near(first, second, tolerance) {
+      return first - second <= tolerance && second - first <= tolerance
+    }
     $1 != corner { bad = 1; next }
-    $2 == "phase_spread_channel" {
-      if (NF != 8) { bad = 1; next }
-      low = $4; high = $4
+    $2 ~ /^(sampling|clock|data)_channel$/ {
+      kind = $2
+      sub(/_channel$/, "", kind)
+      channel = $3
+      if (NF != 8 || (kind, channel) in spread) { bad = 1; next }
       for (field = 3; field <= 8; field++) {
         if (!number($field)) { bad = 1 }
       }
+      low = $4; high = $4
       for (field = 4; field <= 7; field++) {
+        figure[kind, channel, field - 4] = $field
         if ($field < low) { low = $field }
         if ($field > high) { high = $field }
       }
-      if (high - low - $8 > 0.11 || $8 - (high - low) > 0.11) { bad = 1 }
-      if (rows == 0 || $8 > worst) { worst = $8 }
-      rows++
-      printf "  %-7s %7s %7s %7s %7s %7s %7s\n", corner, $3, $4, $5, $6, $7, $8
+      if (!near(high - low, $8, 0.11)) { bad = 1 }
+      spread[kind, channel] = $8
+      if (!(kind in rows) || $8 > worst[kind]) { worst[kind] = $8 }
+      rows[kind]++
+      channels[channel] = 1
       next
     }
-    { value[$2] = $3 }
+    $2 ~ /^(phase_spread_(channels|budget_ps|result)|(sampling|clock)_spread_worst_(ps|channel))$/ {
+      if (NF != 3 || $2 in value) { bad = 1 }
+      value[$2] = $3
+      next
+    }
+    { bad = 1 }
     END {
-      if (bad || rows == 0 || value["phase_spread_channels"] != rows) { exit 1 }
-      if (!number(value["phase_spread_worst_ps"]) || !number(value["phase_spread_budget_ps"])) { exit 1 }
-      if (value["phase_spread_worst_ps"] != worst) { exit 1 }
-      verdict = worst <= value["phase_spread_budget_ps"] ? "PASS" : "FAIL"
+      count = value["phase_spread_channels"]
+      if (bad || count == 0) { exit 1 }
+      if (rows["sampling"] != count || rows["clock"] != count || rows["data"] != count) { exit 1 }
+      for (channel in channels) {
+        if (!(("sampling", channel) in spread && ("clock", channel) in spread && ("data", channel) in spread)) {
+          exit 1
+        }
+        for (phase = 0; phase < 4; phase++) {
+          clock_less_data = figure["clock", channel, phase] - figure["data", channel, phase]
+          if (!near(figure["sampling", channel, phase], clock_less_data, 0.16)) { exit 1 }
+        }
+      }
+      kinds = split("sampling clock", checked)
+      for (item = 1; item <= kinds; item++) {
+        kind = checked[item]
+        reported = value[kind "_spread_worst_ps"]
+        if (!number(reported) || reported != worst[kind]) { exit 1 }
+        if (spread[kind, value[kind "_spread_worst_channel"]] != worst[kind]) { exit 1 }
+      }
+      if (!number(value["phase_spread_budget_ps"])) { exit 1 }
+      verdict = worst["sampling"] <= value["phase_spread_budget_ps"] ? "PASS" : "FAIL"
       if (value["phase_spread_result"] != verdict) { exit 1 }
-      printf "%s %s %s %s\n", worst, value["phase_spread_budget_ps"], verdict, value["phase_spread_worst_channel"]
-    }' "$file" 2>/dev/null); then
-    echo "  MISSING or inconsistent at $corner"
-    status=1
-    return
-  fi
-  # The last line of the check is the summary
-  printf '%s\n' "$check" | sed '$d'
-  read -r worst budget verdict channel <<< "$(printf '%s\n' "$check" | tail -n 1)"
-  echo "  worst at $corner: $worst ps in channel $channel, budget $budget ps, $verdict"
-  [ "$verdict" = PASS ] || status=1
+      printf "%s %s %s %s %s %s\n", worst["sampling"], value["phase_spread_budget_ps"], verdict,
+        value["sampling_spread_worst_channel"], worst["clock"], value["clock_spread_worst_channel"]
+    }' "$2" 2>/dev/null
+}
+
+# Rows of one kind at one corner
+spread_rows() {
+  awk -v corner="$1" -v key="$2_channel" '$1 == corner && $2 == key {
+    printf "  %-7s %7s %7s %7s %7s %7s %7s\n", corner, $3, $4, $5, $6, $7, $8
+  }' "$3"
 }
 
 spread_section() {
-  echo "Sampling phase clock arrival less p x T/4 (ps)"
+  local corner file summary sampling_ok=1
+  local -A worst_sampling budget verdict sampling_channel worst_clock clock_channel
+  for corner in slow fast; do
+    file=$spread_slow
+    [ $corner = fast ] && file=$spread_fast
+    if ! summary=$(spread_check $corner "$file") || [ -z "$summary" ]; then
+      echo "Phase spread MISSING or inconsistent at $corner"
+      status=1
+      sampling_ok=0
+      continue
+    fi
+    read -r worst_sampling[$corner] budget[$corner] verdict[$corner] sampling_channel[$corner] \
+      worst_clock[$corner] clock_channel[$corner] <<< "$summary"
+    [ "${verdict[$corner]}" = PASS ] || status=1
+  done
+  [ $sampling_ok = 1 ] || return
+
+  echo "Sampling instant at each phase's flop, clock arrival less p x T/4 less the delay of disc (ps)"
   printf '  %-7s %7s %7s %7s %7s %7s %7s\n' corner channel phase0 phase1 phase2 phase3 spread
-  spread_figures slow "$spread_slow"
-  spread_figures fast "$spread_fast"
+  spread_rows slow sampling "$spread_slow"
+  spread_rows fast sampling "$spread_fast"
+  for corner in slow fast; do
+    echo "  worst at $corner: ${worst_sampling[$corner]} ps in channel ${sampling_channel[$corner]}, budget ${budget[$corner]} ps, ${verdict[$corner]}"
+  done
+  echo
+  echo "Clock arrival at each phase's flop less p x T/4 (ps)"
+  printf '  %-7s %7s %7s %7s %7s %7s %7s\n' corner channel phase0 phase1 phase2 phase3 spread
+  spread_rows slow clock "$spread_slow"
+  spread_rows fast clock "$spread_fast"
+  for corner in slow fast; do
+    echo "  worst at $corner: ${worst_clock[$corner]} ps in channel ${clock_channel[$corner]}"
+  done
+  echo
+  echo "Delay of disc from its port to each phase's flop (ps)"
+  printf '  %-7s %7s %7s %7s %7s %7s %7s\n' corner channel phase0 phase1 phase2 phase3 spread
+  spread_rows slow data "$spread_slow"
+  spread_rows fast data "$spread_fast"
 }
 
 # The phase spread alone
@@ -146,8 +211,10 @@ figure "hold_slack_fast_ns" "$hold_fast"
 figure "setup_slack_fast_ns" "$setup_fast"
 figure "hold_slack_slow_ns" "$hold_slow"
 if [ -n "$spread_slow" ]; then
-  figure "phase_spread_slow_ps" "$(timing_value "$spread_slow" phase_spread_worst_ps)"
-  figure "phase_spread_fast_ps" "$(timing_value "$spread_fast" phase_spread_worst_ps)"
+  figure "sampling_spread_slow_ps" "$(timing_value "$spread_slow" sampling_spread_worst_ps)"
+  figure "sampling_spread_fast_ps" "$(timing_value "$spread_fast" sampling_spread_worst_ps)"
+  figure "clock_spread_slow_ps" "$(timing_value "$spread_slow" clock_spread_worst_ps)"
+  figure "clock_spread_fast_ps" "$(timing_value "$spread_fast" clock_spread_worst_ps)"
 fi
 if [ "$mode" = synth ]; then
   for corner in fast slow; do

@@ -8,8 +8,9 @@
 #   make pnr         layout of each unit in PNR_UNITS, one after the other;
 #                    make pnr-unit PNR_UNIT=<unit> lays out one
 #   make pnr-phase-spread PNR_UNIT=nbk_channel_array
-#                    clock arrival spread of the sampling phases of a
-#                    finished layout, which pnr-check also reports
+#                    spread of the four sampling instants of each channel
+#                    in a finished layout, with the spread of their clock
+#                    arrivals, which pnr-check also reports
 #   make gl-sim      synthesized netlist at GL_CHANNELS channels in Icarus:
 #                    bootstrap, register access and one hit over the link,
 #                    then fine time put in force by a sync and one hit with
@@ -151,8 +152,8 @@ pnr-unit: flow-tools
 	@$(MAKE) --no-print-directory pnr-check PNR_UNIT=$(PNR_UNIT)
 
 # Routed unit at both corners: every net routed, no router DRC violation,
-# no negative slack, and in the units of PHASE_SPREAD_UNITS the sampling
-# phases' clock arrival spread within its budget. PNR_CHECK_SDC=syn/constraint.sdc
+# no negative slack, and in the units of PHASE_SPREAD_UNITS the spread of
+# each channel's sampling instants within its budget. PNR_CHECK_SDC=syn/constraint.sdc
 # times a finished layout against constraints changed since it ran.
 PNR_CHECK_SDC ?= $(PNR_RESULTS)/6_final.sdc
 PHASE_SPREAD_UNITS = nbk_channel_array
