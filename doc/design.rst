@@ -228,11 +228,26 @@ no reset. A phase that is not running could not take one anyway, and the
 first window decoded with fine time is sampled after the sync load that puts
 it in force, so a running phase has filled its flops by then.
 
-How evenly the phases reach each channel sets the bin widths. The layout
-budget for the spread of the four phases' arrival times at one channel's
-sampling flops, after the ideal *p*/4 shifts are taken off, is 390 ps at
-both corners. What is left, the DLL's own error included, software measures
-with the code-density counters.
+The bin widths are set by when each of a channel's four sampling flops
+really takes ``disc``. That is its clock arrival less the ideal *p*/4 shift,
+less the time ``disc`` needs from the pin to the flop's D pin, so a late
+clock and a late ``disc`` move a bin edge in opposite directions. For
+example, if phase 2's clock reaches its flop 20 ps later than phase 0's
+clock reaches the phase-0 flop, and ``disc`` also arrives 5 ps later at the
+phase 2 flop, phase 2 samples 15 ps late against phase 0. The layout budget
+for the spread of the four sampling instants of one channel is 390 ps at
+both corners. The layout run lists the clock arrivals and the ``disc``
+delays beside the sampling instants, so we can see which side moved. What
+is left, the DLL's own error included, software measures with the
+code-density counters.
+
+For this reason the paths from ``disc`` into the four sampling flops are
+not cut like those into the other synchronizers. They carry a max delay of
+3.6 ns without clock latency, counted from the ``clk`` edge that the 3.0 ns
+input delay refers to, which leaves 0.6 ns for the wire, the input buffer
+and the setup time. Placement and timing repair work on this bound as on
+any other setup check. The hold check on these paths stays cut, because
+``disc`` has no relation to any clock.
 
 Clock-tree synthesis balances each clock tree on its own. A phase tree has
 only a few dozen sinks and far less insertion delay than the tree of

@@ -212,14 +212,18 @@ period 15.625 ns whose rising edge comes *p* x 3.906 ns after that of
 ``clk``. Every path from a flop on a phase clock into the ``clk`` domain is
 timed against these clocks and is never cut.
 
-The width of each fine-time bin depends on how evenly the four phases reach
-a channel. For every channel, take the arrival time of each phase at the
-flop that samples ``disc`` on that phase, measured from the chip's clock
-inputs, and subtract *p* x 3.906 ns. The spread of these four values, the
-largest minus the smallest, must be within 390 ps (a tenth of a bin) at both
-corners. The layout run reports it for every channel. What the DLL itself
-adds to the bin widths is outside the digital half and is measured with the
-code-density counters (see `Code-density counters`_).
+The width of each fine-time bin depends on when a channel's four sampling
+flops take ``disc``. The sampling instant of phase *p* is the arrival of its
+clock at the flop that samples ``disc`` on that phase, measured from the
+chip's clock inputs, less *p* x 3.906 ns, less the delay of a rising
+``disc`` from the chip's pin to the D pin of that flop. For every channel,
+the spread of the four sampling instants, the largest minus the smallest,
+must be within 390 ps (a tenth of a bin) at both corners. The layout run
+reports, for every channel and corner, the four sampling instants and their
+spread, and beside them the clock arrivals less *p* x 3.906 ns, the
+``disc`` delays and the spread of each. What the DLL itself adds to the bin
+widths is outside the digital half and is measured with the code-density
+counters (see `Code-density counters`_).
 
 ADC handshake and the hit sequence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
