@@ -125,8 +125,8 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the merge at 16 channels (25,405 cells), at 69885a5 | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (42,551 cells), at 3b5b2fd | the same | passes: setup +1.315 / +2.116 ns, hold +0.044 / +0.491 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
-| layout of the channel array at 8 channels with the phase clocks (37,408 cells) | the same | passes: setup +0.066 / +1.873 ns, hold +0.025 / +0.684 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| spread of the four phases' clock arrival at each channel's sampling flops, less the ideal p x T/4, channel array at 8 channels | within 390 ps at both corners | 307.4 ps slow, 99.2 ps fast (channel 0 at both), with buffer chains on each phase pin | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
+| layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,641 of 1,654), 98.9% of branches (870 of 880) | `make coverage` |
