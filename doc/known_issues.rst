@@ -15,14 +15,14 @@ test reaches.
        are not built.
      - They are later work. Fine time and delta-coded stamps are the parts
        of it in this tree.
-   * - CI used 9,455 s of processor time on eight cores, within 5% of the
+   * - CI used 8,816 s of processor time on eight cores, within 12% of the
        budget of 10,000 s (``.ci/run``).
-     - It was measured beside a layout run of three threads. On two cores
-       the tests took 6,479 s, so the suite runs with less processor time
-       there.
-   * - CI on two cores was not measured to its end. The tests and coverage
-       passed in 4,036 s (67 minutes), and the mutant step stopped when the
-       machine's disk filled.
+     - It was measured beside the target runs. On two cores an earlier suite
+       took less processor time than on eight.
+   * - CI on two cores was not measured to its end, and not at all on the
+       current suite. The tests and coverage of an earlier suite passed in
+       4,036 s (67 minutes), and the mutant step stopped when the machine's
+       disk filled.
      - Each mutant copy kept its built bench, about 230 MB a row. The
        script now deletes it after the row's run, and the later eight-core
        run passed every row.

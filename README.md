@@ -128,9 +128,9 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
-| mutants killed | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines | `make mutants` |
-| line and branch coverage of `rtl/`, whole suite | 90% each | 99.2% of lines (1,641 of 1,654), 98.9% of branches (870 of 880) | `make coverage` |
-| test-plan cover points, whole suite, each covergroup instance counting its own values | every point reached or excluded with a reason | 103 of 103 reached, none excluded | `make coverage` |
+| mutants killed, at 8fc6277 | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines | `make mutants` |
+| line and branch coverage of `rtl/`, whole suite, at 8fc6277 | 90% each | 99.2% of lines (1,646 of 1,659), 99.0% of branches (871 of 880) | `make coverage` |
+| test-plan cover points, whole suite, each covergroup instance counting its own values, at 8fc6277 | every point reached or excluded with a reason | 103 of 103 reached, none excluded | `make coverage` |
 | router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
 | router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
 | router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
@@ -138,8 +138,8 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
-| CI on an 8-core machine | under 30 minutes, under 10,000 s of processor time | 1,668 s (27.8 minutes) and 9,455 s of processor time on a fresh clone with an empty HOME, beside one layout run of three threads; 215 passed, 0 failed | `.ci/run` (`make ci`) |
-| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`) | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
+| CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL) | `.ci/run` (`make ci`) |
+| CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
