@@ -52,8 +52,8 @@ module nbk_buffer_tb;
   nbk_tb_watchdog #(.DEFAULT_CYCLES(300000)) watchdog (.clk(clk));
 
   // Phase state
-  logic [NBK_REC_W-1:0] sent                 [$];
-  logic [NBK_REC_W-1:0] received             [$];
+  logic [NBK_REC_W-1:0] sent            [$];
+  logic [NBK_REC_W-1:0] received        [$];
   int                   drop_pulses = 0;
   int                   saturated_pulses = 0;
   bit                   draining = 1'b0;

@@ -67,21 +67,21 @@ module nbk_builder_tb;
   } event_t;
 
   typedef struct {
-    int     id;
-    event_t source;
-    bit     hit;
-    bit     untagged;
-    bit     via_stage;
-    bit     has_ref;
-    lost_t  lost;
-    int     ref_id;
-    longint ref_time;
-    int     ref_channel;
-    int     ref_index;
-    bit     ref_fine;
-    longint time_value;
-    int     channel;
-    int     index;
+    int          id;
+    event_t      source;
+    bit          hit;
+    bit          untagged;
+    bit          via_stage;
+    bit          has_ref;
+    lost_t       lost;
+    int          ref_id;
+    longint      ref_time;
+    int          ref_channel;
+    int          ref_index;
+    bit          ref_fine;
+    longint      time_value;
+    int          channel;
+    int          index;
   } record_t;
 
   typedef struct {
@@ -172,9 +172,10 @@ module nbk_builder_tb;
   endfunction
 
   function automatic event_t hit_event(input int channel, input logic [23:0] stamp,
-                                       input logic [7:0] code, input int index, input bit fine = 0,
-                                       input logic [1:0] q = 0, input bit with_tag = 0,
-                                       input logic [2:0] trigger = 0, input bit multi = 0);
+                                       input logic [7:0] code, input int index,
+                                       input bit fine = 0, input logic [1:0] q = 0,
+                                       input bit with_tag = 0, input logic [2:0] trigger = 0,
+                                       input bit multi = 0);
     event_t item;
     item.kind = with_tag ? NBK_KIND_TAG : NBK_KIND_HIT;
     item.body = {6'(channel), stamp, code, 2'(index), with_tag ? {multi, trigger} : 4'd0};
@@ -219,18 +220,8 @@ module nbk_builder_tb;
   function automatic logic [63:0] pair_packet(input record_t a, input record_t b);
     logic [6:0] delta_a = 7'(a.time_value - a.ref_time);
     logic [6:0] delta_b = 7'(b.time_value - a.time_value);
-    return make_packet(
-        NBK_KIND_HIT,
-        {
-          6'(a.channel),
-          a.source.body[13:6],
-          delta_a,
-          6'(b.channel),
-          b.source.body[13:6],
-          delta_b,
-          a.source.fine ? 2'd2 : 2'd1
-        }
-    );
+    return make_packet(NBK_KIND_HIT, {6'(a.channel), a.source.body[13:6], delta_a, 6'(b.channel),
+                                      b.source.body[13:6], delta_b, a.source.fine ? 2'd2 : 2'd1});
   endfunction
 
   function automatic logic [63:0] reply_packet(input logic [40:0] payload);
@@ -244,65 +235,65 @@ module nbk_builder_tb;
 
   // Model state
 
-  longint        cycle = 0;
-  bit            trace = 0;
-  int            next_id = 0;
+  longint         cycle = 0;
+  bit             trace = 0;
+  int             next_id = 0;
 
-  bit            lane_full = 0;
-  bit            lane_pair = 0;
-  record_t       lane_a;
-  record_t       lane_b;
-  bit            stage_full = 0;
-  record_t       stage_record;
+  bit             lane_full = 0;
+  bit             lane_pair = 0;
+  record_t        lane_a;
+  record_t        lane_b;
+  bit             stage_full = 0;
+  record_t        stage_record;
 
-  bit            chain_valid = 0;
-  lost_t         chain_lost = LOST_RESET;
-  record_t       last_hit;
-  int            pairs_left = 0;
+  bit             chain_valid = 0;
+  lost_t          chain_lost = LOST_RESET;
+  record_t        last_hit;
+  int             pairs_left = 0;
 
-  reply_t        replies                 [         $];
+  reply_t         replies                 [$];
 
-  int            error_total             [        16];
-  bit            error_pending           [        16];
-  logic    [5:0] error_first             [        16];
-  longint        report_cycle            [        16];
-  int            events_since            [        16];
-  bit            reported                [        16];
+  int             error_total             [16];
+  bit             error_pending           [16];
+  logic     [5:0] error_first             [16];
+  longint         report_cycle            [16];
+  int             events_since            [16];
+  bit             reported                [16];
 
-  bit            evt_taken = 0;
-  bit            reply_taken = 0;
+  bit             evt_taken = 0;
+  bit             reply_taken = 0;
 
   // Statistics read by the tests
-  int            why_sole                [ WHY_COUNT];
-  int            lost_seen               [LOST_COUNT];
-  int            cut_at                  [  AT_COUNT];
-  int            singles = 0;
-  int            pairs = 0;
-  int            pairs_by_format         [         3];
-  int            pairs_mode_off = 0;
-  int            pairs_behind_other = 0;
-  int            records_out = 0;
-  int            controls_out = 0;
-  int            replies_out = 0;
-  int            reports_out = 0;
-  int            reports_by_class        [        16];
-  int            held_by_cycles = 0;
-  logic    [5:0] error_first_seen = '0;
-  int            held_by_events = 0;
-  int            held_by_stage = 0;
-  int            new_reply_idle = 0;
-  int            new_reply_sent = 0;
-  int            new_reply_passed = 0;
-  string         hit_log = "";
+  int             why_sole                [WHY_COUNT];
+  int             lost_seen               [LOST_COUNT];
+  int             cut_at                  [AT_COUNT];
+  int             singles = 0;
+  int             pairs = 0;
+  int             pairs_by_format         [3];
+  int             pairs_mode_off = 0;
+  int             pairs_behind_other = 0;
+  int             records_out = 0;
+  int             controls_out = 0;
+  int             replies_out = 0;
+  int             reports_out = 0;
+  int             reports_by_class        [16];
+  int             held_by_cycles = 0;
+  logic     [5:0] error_first_seen = '0;
+  int             held_by_events = 0;
+  int             held_by_stage = 0;
+  int             new_reply_idle = 0;
+  int             new_reply_sent = 0;
+  int             new_reply_passed = 0;
+  string          hit_log = "";
 
   // Events taken, in order, for the decoder
-  record_t       taken                   [         $];
+  record_t        taken                   [$];
 
   // Decoder at the controller
-  bit            decode_valid = 0;
-  longint        decode_time;
-  int            decode_channel;
-  int            decode_index;
+  bit             decode_valid = 0;
+  longint         decode_time;
+  int             decode_channel;
+  int             decode_index;
 
   function automatic void model_reset();
     lane_full    = 0;
@@ -339,8 +330,8 @@ module nbk_builder_tb;
   endfunction
 
   function automatic logic [63:0] report_packet(input int c);
-    return make_packet(NBK_KIND_CTRL,
-                       {NBK_SUB_ERROR, 4'(c), error_first[c], 16'(error_total[c]), 15'd0});
+    return make_packet(NBK_KIND_CTRL, {NBK_SUB_ERROR, 4'(c), error_first[c], 16'(error_total[c]),
+                                       15'd0});
   endfunction
 
   function automatic bit index_breaks(input int channel, input int index, input longint delta,
@@ -351,9 +342,9 @@ module nbk_builder_tb;
 
   // Pair conditions, evaluated in full so that a sole failing one can be counted
   function automatic bit [WHY_COUNT-1:0] pair_faults(input record_t a, input record_t b);
-    bit     [WHY_COUNT-1:0] faults = '0;
-    longint                 delta_a = a.time_value - a.ref_time;
-    longint                 delta_b = b.time_value - a.time_value;
+    bit [WHY_COUNT-1:0] faults = '0;
+    longint delta_a = a.time_value - a.ref_time;
+    longint delta_b = b.time_value - a.time_value;
     if (!a.via_stage || !b.via_stage) faults[WHY_DIRECT] = 1;
     if (!a.untagged || !b.untagged) faults[WHY_TAGGED] = 1;
     if (!a.has_ref) faults[WHY_NO_REF_A] = 1;
@@ -442,43 +433,25 @@ module nbk_builder_tb;
         `NBK_ERROR($sformatf("pair %016h with one record taken", data));
         return;
       end
-      a       = taken.pop_front();
-      b       = taken.pop_front();
+      a = taken.pop_front();
+      b = taken.pop_front();
       time_a  = decode_time + longint'(data[37:31]);
       index_a = (int'(data[51:46]) == decode_channel && data[37:31] == 0) ? decode_index + 1 : 0;
       time_b  = time_a + longint'(data[16:10]);
       index_b = (int'(data[30:25]) == int'(data[51:46]) && data[16:10] == 0) ? index_a + 1 : 0;
       `NBK_CHECK(a.untagged && b.untagged && a.source.fine == fine && b.source.fine == fine,
-                 $sformatf(
-                 "pair %016h of records %0d and %0d of another kind or format", data, a.id, b.id));
-      `NBK_CHECK(
-          int'(data[51:46]) == a.channel && data[45:38] == a.source.body[13:6] &&
+                 $sformatf("pair %016h of records %0d and %0d of another kind or format", data,
+                           a.id, b.id));
+      `NBK_CHECK(int'(data[51:46]) == a.channel && data[45:38] == a.source.body[13:6] &&
                  time_a == a.time_value && index_a == a.index,
-          $sformatf(
-          "pair %016h entry A decodes to channel %0d time %0d index %0d, record %0d has channel %0d time %0d index %0d",
-          data,
-          data[51:46],
-          time_a,
-          index_a,
-          a.id,
-          a.channel,
-          a.time_value,
-          a.index
-          ));
-      `NBK_CHECK(
-          int'(data[30:25]) == b.channel && data[24:17] == b.source.body[13:6] &&
+                 $sformatf("pair %016h entry A decodes to channel %0d time %0d index %0d, record %0d has channel %0d time %0d index %0d",
+                           data, data[51:46], time_a, index_a, a.id, a.channel, a.time_value,
+                           a.index));
+      `NBK_CHECK(int'(data[30:25]) == b.channel && data[24:17] == b.source.body[13:6] &&
                  time_b == b.time_value && index_b == b.index,
-          $sformatf(
-          "pair %016h entry B decodes to channel %0d time %0d index %0d, record %0d has channel %0d time %0d index %0d",
-          data,
-          data[30:25],
-          time_b,
-          index_b,
-          b.id,
-          b.channel,
-          b.time_value,
-          b.index
-          ));
+                 $sformatf("pair %016h entry B decodes to channel %0d time %0d index %0d, record %0d has channel %0d time %0d index %0d",
+                           data, data[30:25], time_b, index_b, b.id, b.channel, b.time_value,
+                           b.index));
       decode_time    = time_b;
       decode_channel = int'(data[30:25]);
       decode_index   = index_b;
@@ -486,23 +459,19 @@ module nbk_builder_tb;
     end
     expect_record = taken.pop_front();
     `NBK_CHECK(kind == expect_record.source.kind && data == single_packet(expect_record.source),
-               $sformatf(
-               "packet %016h kind %0d decodes to another event than record %0d",
-               data,
-               kind,
-               expect_record.id
-               ));
+               $sformatf("packet %016h kind %0d decodes to another event than record %0d",
+                         data, kind, expect_record.id));
     if (kind == NBK_KIND_CTRL) begin
       if (data[51:49] inside {NBK_SUB_TIME_MARKER, NBK_SUB_SYNC_MARKER, NBK_SUB_DROP_RUN})
         decode_valid = 0;
       return;
     end
-    decode_valid = 1;
+    decode_valid   = 1;
     decode_channel = int'(data[51:46]);
     decode_time    = expect_record.source.fine ?
         longint'(data[45:22]) * 4 + longint'(kind == NBK_KIND_TAG ? data[13:12] : data[11:10]) :
         longint'(data[45:22]);
-    decode_index = (kind == NBK_KIND_TAG && expect_record.source.fine) ? 0 : int'(data[13:12]);
+    decode_index   = (kind == NBK_KIND_TAG && expect_record.source.fine) ? 0 : int'(data[13:12]);
   endfunction
 
   function automatic void count_packet(input logic [63:0] data);
@@ -516,7 +485,7 @@ module nbk_builder_tb;
       singles++;
       records_out++;
       pairs_left = 0;
-      hit_log    = {hit_log, lane_a.untagged ? "S" : "T"};
+      hit_log = {hit_log, lane_a.untagged ? "S" : "T"};
     end else begin
       controls_out++;
       hit_log = {hit_log, "c"};
@@ -525,18 +494,18 @@ module nbk_builder_tb;
 
   // One cycle of the model, sampled in the middle of the cycle
   function automatic void model_cycle();
-    bit          out = m_pkt_valid && m_pkt_ready;
-    bit          reply_must;
-    bit          reply_may;
-    bit          waiting = lane_full || stage_full || s_evt_valid;
-    int          report_class;
-    bit          lane_taken = 0;
-    bit          report_taken = 0;
-    bit          lane_was_full = lane_full;
-    bit          stage_was_full = stage_full;
-    bit          paired = 0;
-    bit          moved = 0;
-    bit          expect_ready;
+    bit        out = m_pkt_valid && m_pkt_ready;
+    bit        reply_must;
+    bit        reply_may;
+    bit        waiting = lane_full || stage_full || s_evt_valid;
+    int        report_class;
+    bit        lane_taken = 0;
+    bit        report_taken = 0;
+    bit        lane_was_full = lane_full;
+    bit        stage_was_full = stage_full;
+    bit        paired = 0;
+    bit        moved = 0;
+    bit        expect_ready;
     logic [63:0] lane_packet;
 
     cycle++;
@@ -548,24 +517,10 @@ module nbk_builder_tb;
     end
 
     if (trace)
-      $display(
-          "cycle %0d: ready %0d valid %0d out %016h | lane %0d pair %0d id %0d ref %0d | stage %0d id %0d ref %0d | evt %0d/%0d delta %0d cut %0d",
-          cycle,
-          m_pkt_ready,
-          m_pkt_valid,
-          m_pkt_data,
-          lane_full,
-          lane_pair,
-          lane_a.id,
-          lane_a.has_ref,
-          stage_full,
-          stage_record.id,
-          stage_record.has_ref,
-          s_evt_valid,
-          s_evt_ready,
-          mode_delta,
-          reference_cut
-      );
+      $display("cycle %0d: ready %0d valid %0d out %016h | lane %0d pair %0d id %0d ref %0d | stage %0d id %0d ref %0d | evt %0d/%0d delta %0d cut %0d",
+               cycle, m_pkt_ready, m_pkt_valid, m_pkt_data, lane_full, lane_pair, lane_a.id,
+               lane_a.has_ref, stage_full, stage_record.id, stage_record.has_ref, s_evt_valid,
+               s_evt_ready, mode_delta, reference_cut);
 
     // Offer
     // A reply accepted in an earlier cycle must go first. A reply still at the input may or may
@@ -583,57 +538,40 @@ module nbk_builder_tb;
     reply_may    = replies.size() > 0 || s_reply_valid;
     report_class = report_due(waiting);
     if (report_class < 0 && report_due(lane_full || s_evt_valid, 0) >= 0) held_by_stage++;
-    if (lane_full)
-      lane_packet = lane_pair ? pair_packet(lane_a, lane_b) : single_packet(lane_a.source);
+    if (lane_full) lane_packet = lane_pair ? pair_packet(lane_a, lane_b) : single_packet(lane_a.source);
 
     if (reply_may && !reply_must && m_pkt_ready && (report_class >= 0 || lane_full)) begin
       if (!out) new_reply_idle++;
-      else if (replies.size() > 0 && m_pkt_data == reply_packet(replies[0].payload))
-        new_reply_sent++;
+      else if (replies.size() > 0 && m_pkt_data == reply_packet(replies[0].payload)) new_reply_sent++;
       else new_reply_passed++;
     end
 
     if (out) begin
-      if (replies.size() > 0 && m_pkt_kind == NBK_KIND_CTRL && m_pkt_data == reply_packet(
-              replies[0].payload
-          )) begin
-        `NBK_CHECK(
-            m_pkt_port_valid == replies[0].port_valid &&
+      if (replies.size() > 0 && m_pkt_kind == NBK_KIND_CTRL &&
+          m_pkt_data == reply_packet(replies[0].payload)) begin
+        `NBK_CHECK(m_pkt_port_valid == replies[0].port_valid &&
                    (!replies[0].port_valid || m_pkt_port == replies[0].port) &&
                    m_pkt_hold_mark == replies[0].hold_mark,
-            "reply left with other port or hold mark bits");
+                   "reply left with other port or hold mark bits");
         void'(replies.pop_front());
         replies_out++;
       end else begin
-        `NBK_CHECK(!reply_must, $sformatf("packet %016h left ahead of a waiting reply", m_pkt_data
-                   ));
-        `NBK_CHECK(!m_pkt_port_valid && !m_pkt_hold_mark, $sformatf(
-                   "packet %016h left with a port or hold mark", m_pkt_data));
+        `NBK_CHECK(!reply_must, $sformatf("packet %016h left ahead of a waiting reply", m_pkt_data));
+        `NBK_CHECK(!m_pkt_port_valid && !m_pkt_hold_mark,
+                   $sformatf("packet %016h left with a port or hold mark", m_pkt_data));
         if (report_class >= 0) begin
           `NBK_CHECK(m_pkt_kind == NBK_KIND_CTRL && m_pkt_data == report_packet(report_class),
-                     $sformatf(
-                     "cycle %0d: packet kind %0d %016h, expected the report %016h of class %0d",
-                     cycle,
-                     m_pkt_kind,
-                     m_pkt_data,
-                     report_packet(
-                         report_class
-                     ),
-                     report_class
-                     ));
+                     $sformatf("cycle %0d: packet kind %0d %016h, expected the report %016h of class %0d",
+                               cycle, m_pkt_kind, m_pkt_data, report_packet(report_class),
+                               report_class));
           report_taken = 1;
           reports_out++;
           reports_by_class[report_class]++;
         end else if (lane_full) begin
-          `NBK_CHECK(m_pkt_kind == lane_a.source.kind && m_pkt_data == lane_packet, $sformatf(
-                     "cycle %0d: event packet kind %0d %016h, expected kind %0d %016h (%s)",
-                     cycle,
-                     m_pkt_kind,
-                     m_pkt_data,
-                     lane_a.source.kind,
-                     lane_packet,
-                     lane_pair ? "pair" : "single"
-                     ));
+          `NBK_CHECK(m_pkt_kind == lane_a.source.kind && m_pkt_data == lane_packet,
+                     $sformatf("cycle %0d: event packet kind %0d %016h, expected kind %0d %016h (%s)",
+                               cycle, m_pkt_kind, m_pkt_data, lane_a.source.kind, lane_packet,
+                               lane_pair ? "pair" : "single"));
           lane_taken = 1;
         end else begin
           `NBK_ERROR($sformatf("cycle %0d: packet %016h with nothing due", cycle, m_pkt_data));
@@ -642,10 +580,9 @@ module nbk_builder_tb;
     end else if (m_pkt_ready) begin
       `NBK_CHECK(!reply_must, $sformatf("cycle %0d: a waiting reply was not sent", cycle));
       if (!reply_may)
-        `NBK_CHECK(report_class < 0 && !lane_full, $sformatf(
-                   "cycle %0d: output idle with %s due",
-                   cycle,
-                   report_class >= 0 ? "a report" : "an event packet"));
+        `NBK_CHECK(report_class < 0 && !lane_full,
+                   $sformatf("cycle %0d: output idle with %s due", cycle,
+                             report_class >= 0 ? "a report" : "an event packet"));
     end
 
     if (lane_taken) begin
@@ -700,16 +637,12 @@ module nbk_builder_tb;
     // Take
     expect_ready = mode_delta ? (!stage_was_full || moved) : (!lane_was_full && !stage_was_full);
     if (s_evt_valid)
-      `NBK_CHECK(s_evt_ready == expect_ready, $sformatf(
-                 "cycle %0d: event ready %0d, expected %0d (lane %0d stage %0d delta %0d)",
-                 cycle,
-                 s_evt_ready,
-                 expect_ready,
-                 lane_was_full,
-                 stage_was_full,
-                 mode_delta));
+      `NBK_CHECK(s_evt_ready == expect_ready,
+                 $sformatf("cycle %0d: event ready %0d, expected %0d (lane %0d stage %0d delta %0d)",
+                           cycle, s_evt_ready, expect_ready, lane_was_full, stage_was_full,
+                           mode_delta));
     if (evt_taken) begin
-      event_t  item;
+      event_t item;
       record_t entry;
       item.kind = s_evt_kind;
       item.body = s_evt_body;
@@ -772,28 +705,28 @@ module nbk_builder_tb;
     READY_OFF
   } ready_mode_t;
 
-  event_t             source                   [$];
-  reply_t             reply_source             [$];
-  ready_mode_t        ready_mode = READY_ON;
-  int                 ready_percent = 50;
-  int                 hold_min = 50;
-  int                 hold_max = 400;
-  int                 pulse_period = 8;
-  int                 ready_left = 0;
-  bit                 ready_level = 1;
-  int                 gap_percent = 0;
-  int                 cut_percent = 0;
-  int                 error_percent = 0;
-  int                 error_classes = 16'h0000;
-  int                 reply_percent = 0;
-  bit                 cut_next = 0;
-  logic        [15:0] error_next = '0;
-  int                 replies_in = 0;
+  event_t      source        [$];
+  reply_t      reply_source  [$];
+  ready_mode_t ready_mode = READY_ON;
+  int          ready_percent = 50;
+  int          hold_min = 50;
+  int          hold_max = 400;
+  int          pulse_period = 8;
+  int          ready_left = 0;
+  bit          ready_level = 1;
+  int          gap_percent = 0;
+  int          cut_percent = 0;
+  int          error_percent = 0;
+  int          error_classes = 16'h0000;
+  int          reply_percent = 0;
+  bit          cut_next = 0;
+  logic [15:0] error_next = '0;
+  int          replies_in = 0;
 
-  int                 cut_position = -1;
-  bit                 mode_off_at_pair = 0;
-  int                 error_at_take = -1;
-  int                 mode_flip_percent = 0;
+  int          cut_position = -1;
+  bit          mode_off_at_pair = 0;
+  int          error_at_take = -1;
+  int          mode_flip_percent = 0;
 
   // Builder state at the start of the cycle being driven
   function automatic at_t position_now();
@@ -809,10 +742,10 @@ module nbk_builder_tb;
 
   function automatic bit next_ready();
     case (ready_mode)
-      READY_ON:     return 1;
-      READY_OFF:    return 0;
+      READY_ON: return 1;
+      READY_OFF: return 0;
       READY_RANDOM: return $urandom_range(99) < ready_percent;
-      READY_BLIPS:  return $urandom_range(99) >= ready_percent;
+      READY_BLIPS: return $urandom_range(99) >= ready_percent;
       READY_PULSES: return (cycle % pulse_period) == 0;
       default: begin
         if (ready_left == 0) begin
@@ -838,9 +771,7 @@ module nbk_builder_tb;
 
     m_pkt_ready = next_ready();
 
-    if (source.size() > 0 && ((s_evt_valid && !evt_taken) || $urandom_range(
-            99
-        ) >= gap_percent)) begin
+    if (source.size() > 0 && ((s_evt_valid && !evt_taken) || $urandom_range(99) >= gap_percent)) begin
       s_evt_valid = 1;
       s_evt_kind  = source[0].kind;
       s_evt_body  = source[0].body;
@@ -871,7 +802,7 @@ module nbk_builder_tb;
       s_reply_hold_mark  = reply_source[0].hold_mark;
     end
 
-    err_valid  = error_next;
+    err_valid = error_next;
     error_next = '0;
     for (int c = 0; c < 16; c++) begin
       if (error_classes[c] && $urandom_range(999) < error_percent) err_valid[c] = 1;
@@ -880,7 +811,7 @@ module nbk_builder_tb;
     end
 
     reference_cut = cut_next || (cut_percent > 0 && $urandom_range(999) < cut_percent);
-    cut_next      = 0;
+    cut_next = 0;
     if (cut_position >= 0 && position_now() == cut_position) begin
       reference_cut = 1;
       cut_position  = -1;
@@ -888,7 +819,7 @@ module nbk_builder_tb;
     if (mode_flip_percent > 0 && $urandom_range(999) < mode_flip_percent) mode_delta = !mode_delta;
     if (error_at_take >= 0 && position_now() == AT_TAKE) begin
       err_valid[error_at_take] = 1;
-      error_at_take            = -1;
+      error_at_take = -1;
     end
     if (mode_off_at_pair && position_now() == AT_PAIR_CYCLE) begin
       mode_delta       = 0;
@@ -961,8 +892,8 @@ module nbk_builder_tb;
   endfunction
 
   function automatic void expect_tail(input string pattern, input string what);
-    `NBK_CHECK(log_tail(pattern.len()) == pattern, $sformatf(
-               "%s: packets '%s', expected '%s'", what, log_tail(pattern.len()), pattern));
+    `NBK_CHECK(log_tail(pattern.len()) == pattern, $sformatf("%s: packets '%s', expected '%s'",
+                                                           what, log_tail(pattern.len()), pattern));
   endfunction
 
   // Holds the output while A and B wait, then lets them go
@@ -997,41 +928,30 @@ module nbk_builder_tb;
   int     stream_sequence = 0;
 
   task automatic send_random_hit();
-    int         channel = $urandom_range(63);
-    int         samples = $urandom_range(4, 1);
-    bit         with_tag = $urandom_range(99) < stream_tag_percent;
-    int         gap = $urandom_range(stream_gap_max);
+    int channel = $urandom_range(63);
+    int samples = $urandom_range(4, 1);
+    bit with_tag = $urandom_range(99) < stream_tag_percent;
+    int gap = $urandom_range(stream_gap_max);
     logic [1:0] q = (gap == 0) ? 2'($urandom_range(3, stream_q)) : 2'($urandom);
     stream_stamp += gap;
     stream_q = q;
     for (int s = 0; s < samples; s++) begin
       bit tag_here = with_tag && (!stream_fine || s == 0);
-      send(hit_event(
-           channel,
-           24'(stream_stamp),
-           8'($urandom),
-           s,
-           stream_fine,
-           q,
-           tag_here,
-           3'($urandom),
-           1'($urandom)
-           ));
+      send(hit_event(channel, 24'(stream_stamp), 8'($urandom), s, stream_fine, q, tag_here,
+                     3'($urandom), 1'($urandom)));
     end
   endtask
 
   task automatic send_random_control();
-    case ($urandom_range(
-        4
-    ))
-      0:       send(time_marker(8'($urandom), 2'(stream_epoch)));
+    case ($urandom_range(4))
+      0: send(time_marker(8'($urandom), 2'(stream_epoch)));
       1: begin
         stream_epoch++;
         stream_sequence++;
         if ($urandom_range(1)) stream_fine = !stream_fine;
         send(sync_marker($urandom, 7'(stream_sequence), 2'(stream_epoch)));
       end
-      2:       send(drop_run(24'(stream_stamp), 10'($urandom_range(1023, 1))));
+      2: send(drop_run(24'(stream_stamp), 10'($urandom_range(1023, 1))));
       default: send(summary_event(7'($urandom), 16'($urandom)));
     endcase
   endtask
@@ -1062,18 +982,15 @@ module nbk_builder_tb;
       why_t why = why_t'(w);
       line = {line, $sformatf(" %s=%0d", why.name(), why_sole[w])};
     end
-    $display(
-        "%s: singles %0d pairs %0d (ticks %0d, quarter ticks %0d) controls %0d replies %0d/%0d reports %0d",
-        name, singles, pairs, pairs_by_format[1], pairs_by_format[2], controls_out, replies_out,
-        replies_in, reports_out);
+    $display("%s: singles %0d pairs %0d (ticks %0d, quarter ticks %0d) controls %0d replies %0d/%0d reports %0d",
+             name, singles, pairs, pairs_by_format[1], pairs_by_format[2], controls_out,
+             replies_out, replies_in, reports_out);
     $display("%s: sole pair faults%s", name, line);
     $display("%s: pairs formed while a reply or report left %0d", name, pairs_behind_other);
-    $display(
-        "%s: with a new reply at the input and a packet due, the output idled %0d, sent the reply %0d, sent another packet %0d",
-        name, new_reply_idle, new_reply_sent, new_reply_passed);
-    $display(
-        "%s: report cycles held by the hold-off %0d, by waiting events %0d, of which by the stage alone %0d",
-        name, held_by_cycles, held_by_events, held_by_stage);
+    $display("%s: with a new reply at the input and a packet due, the output idled %0d, sent the reply %0d, sent another packet %0d",
+             name, new_reply_idle, new_reply_sent, new_reply_passed);
+    $display("%s: report cycles held by the hold-off %0d, by waiting events %0d, of which by the stage alone %0d",
+             name, held_by_cycles, held_by_events, held_by_stage);
     line = "";
     for (int l = 0; l < LOST_COUNT; l++) begin
       lost_t lost = lost_t'(l);
@@ -1100,7 +1017,7 @@ module nbk_builder_tb;
     foreach (reports_by_class[c]) reports_by_class[c] = 0;
     if (!$value$plusargs("test=%s", name)) name = "example";
     trace = $test$plusargs("trace");
-    rst   = 1;
+    rst = 1;
     step(4);
     rst = 0;
     step(2);

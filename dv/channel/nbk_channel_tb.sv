@@ -30,55 +30,53 @@ module nbk_channel_tb;
   always #(CLOCK_NS / 2) clk = ~clk;
 
   // DUT ports
-  logic                       rst = 1'b1;
-  logic                       disc = 1'b0;
-  logic                       adc_start;
-  logic                       adc_done = 1'b0;
-  logic [     NBK_CODE_W-1:0] adc_code = '0;
-  logic                       enable = 1'b1;
-  logic                       src_self = 1'b1;
-  logic                       src_cross = 1'b0;
-  logic                       src_periodic = 1'b0;
-  logic                       inject_enable = 1'b0;
-  logic [   NBK_SAMPLE_W-1:0] samples = '0;
-  logic [                7:0] holdoff = 8'd4;
-  logic [                7:0] conv_timeout = 8'd48;
-  logic [        NBK_H_W-1:0] horizon = 16'd256;
-  logic [     NBK_TIME_W-1:0] edge_time = '0;
-  logic [    NBK_EPOCH_W-1:0] edge_epoch = '0;
-  logic                       cross_fire = 1'b0;
-  logic [     NBK_TIME_W-1:0] cross_time = '0;
-  logic [    NBK_EPOCH_W-1:0] cross_epoch = '0;
-  logic                       force_fire = 1'b0;
-  logic [     NBK_TIME_W-1:0] force_time = '0;
-  logic [    NBK_EPOCH_W-1:0] force_epoch = '0;
-  logic                       inject_fire = 1'b0;
-  logic [     NBK_TIME_W-1:0] inject_time = '0;
-  logic [    NBK_EPOCH_W-1:0] inject_epoch = '0;
-  logic [     NBK_CODE_W-1:0] inject_code = '0;
-  logic                       edge_seen;
-  logic                       m_head_valid;
-  logic                       m_head_ready = 1'b0;
-  logic [ NBK_ENT_FINE_W-1:0] m_head_data;
-  logic                       hit_event;
-  logic                       drop_event;
-  logic                       timeout_event;
-  logic                       late_done_event;
-  logic                       run_saturated_event;
+  logic                    rst = 1'b1;
+  logic                    disc = 1'b0;
+  logic                    adc_start;
+  logic                    adc_done = 1'b0;
+  logic [  NBK_CODE_W-1:0] adc_code = '0;
+  logic                    enable = 1'b1;
+  logic                    src_self = 1'b1;
+  logic                    src_cross = 1'b0;
+  logic                    src_periodic = 1'b0;
+  logic                    inject_enable = 1'b0;
+  logic [NBK_SAMPLE_W-1:0] samples = '0;
+  logic [             7:0] holdoff = 8'd4;
+  logic [             7:0] conv_timeout = 8'd48;
+  logic [     NBK_H_W-1:0] horizon = 16'd256;
+  logic [  NBK_TIME_W-1:0] edge_time = '0;
+  logic [ NBK_EPOCH_W-1:0] edge_epoch = '0;
+  logic                    cross_fire = 1'b0;
+  logic [  NBK_TIME_W-1:0] cross_time = '0;
+  logic [ NBK_EPOCH_W-1:0] cross_epoch = '0;
+  logic                    force_fire = 1'b0;
+  logic [  NBK_TIME_W-1:0] force_time = '0;
+  logic [ NBK_EPOCH_W-1:0] force_epoch = '0;
+  logic                    inject_fire = 1'b0;
+  logic [  NBK_TIME_W-1:0] inject_time = '0;
+  logic [ NBK_EPOCH_W-1:0] inject_epoch = '0;
+  logic [  NBK_CODE_W-1:0] inject_code = '0;
+  logic                    edge_seen;
+  logic                    m_head_valid;
+  logic                    m_head_ready = 1'b0;
+  logic [NBK_ENT_FINE_W-1:0] m_head_data;
+  logic                    hit_event;
+  logic                    drop_event;
+  logic                    timeout_event;
+  logic                    late_done_event;
+  logic                    run_saturated_event;
   wire  [NBK_CLK_PHASE_W-1:0] clk_phase;
-  logic                       edge_fine = 1'b0;
-  logic [     NBK_FINE_W-1:0] cross_q = '0;
-  logic                       cross_fine = 1'b0;
-  logic                       force_fine = 1'b0;
-  logic                       inject_fine = 1'b0;
-  logic [     NBK_FINE_W-1:0] inject_q = '0;
-  logic [     NBK_FINE_W-1:0] edge_q;
-  logic                       fine_event;
-  logic [     NBK_FINE_W-1:0] fine_event_q;
+  logic                    edge_fine = 1'b0;
+  logic [  NBK_FINE_W-1:0] cross_q = '0;
+  logic                    cross_fine = 1'b0;
+  logic                    force_fine = 1'b0;
+  logic                    inject_fine = 1'b0;
+  logic [  NBK_FINE_W-1:0] inject_q = '0;
+  logic [  NBK_FINE_W-1:0] edge_q;
+  logic                    fine_event;
+  logic [  NBK_FINE_W-1:0] fine_event_q;
 
-  nbk_dll_model #(
-      .PERIOD_PS(CLOCK_PS)
-  ) dll (
+  nbk_dll_model #(.PERIOD_PS(CLOCK_PS)) dll (
       .clk      (clk),
       .clk_phase(clk_phase)
   );
@@ -194,7 +192,7 @@ module nbk_channel_tb;
   int                 adc_late_per_mille = 50;
   int                 adc_never_per_mille = 20;
   int                 adc_delay_max = 12;
-  int                 holdoff_list                  [ $];
+  int                 holdoff_list                  [       $];
   int                 conv_timeout_max = 60;
   int                 horizon_max = 400;
   int                 horizon_large_per_mille = 100;
@@ -208,16 +206,16 @@ module nbk_channel_tb;
   bit                 trace = 1'b0;
   bit                 stimulus_on = 1'b0;
 
-  logic        [31:0] tile_ring                     [16];
-  int                 epoch_ring                    [16];
+  logic        [31:0] tile_ring                     [      16];
+  int                 epoch_ring                    [      16];
   int                 epoch_now = 0;
 
-  longint             disc_edges                    [ $];
+  longint             disc_edges                    [       $];
   real                disc_fall_ns = -1000.0;
   bit                 disc_high = 1'b0;
   longint             last_edge_cycle = -100;
 
-  answer_t            answers                       [ $];
+  answer_t            answers                       [       $];
   longint             last_force_cycle = -1000;
   longint             last_sync_cycle = -100000;
   longint             last_inject_cycle = -1000;
@@ -235,10 +233,10 @@ module nbk_channel_tb;
   // Fine time: the value in force per cycle, the phase edges the DLL model
   // made in each cycle and the instant of every discriminator edge, in ps
   bit                 fine_test = 1'b0;
-  bit                 fine_ring                     [16];
+  bit                 fine_ring                     [      16];
   bit                 fine_now = 1'b0;
-  longint             clk_rise_ps                   [16];
-  longint             phase_rise_ps                 [16]      [1:3];
+  longint             clk_rise_ps                   [      16];
+  longint             phase_rise_ps                 [      16] [1:3];
   longint             disc_rise_ps                  [longint];
   int                 aim_self_q = -1;
   int                 aim_inject_q = -1;
@@ -253,32 +251,32 @@ module nbk_channel_tb;
     longint cycle;
     int q;
   } fine_expect_t;
-  fine_expect_t        fine_expected      [       $];
+  fine_expect_t       fine_expected                 [       $];
 
   // Model state
 
-  bit                  seq_active = 1'b0;
-  sequence_t           seq;
-  longint              idle_from = 0;
-  entry_t              fifo               [       $];
+  bit                 seq_active = 1'b0;
+  sequence_t          seq;
+  longint             idle_from = 0;
+  entry_t             fifo                          [       $];
 
-  bit                  run_open = 1'b0;
-  logic         [31:0] run_first;
-  int                  run_first_epoch;
-  logic         [31:0] run_last;
-  int                  run_count;
-  bit                  run_span_known;
-  bit                  run_saturated;
+  bit                 run_open = 1'b0;
+  logic        [31:0] run_first;
+  int                 run_first_epoch;
+  logic        [31:0] run_last;
+  int                 run_count;
+  bit                 run_span_known;
+  bit                 run_saturated;
 
-  bit                  inj_pending = 1'b0;
-  longint              inj_cycle;
-  logic         [31:0] inj_stamp;
-  int                  inj_epoch;
-  logic         [ 7:0] inj_code;
-  int                  inj_q;
-  bit                  inj_fine;
+  bit                 inj_pending = 1'b0;
+  longint             inj_cycle;
+  logic        [31:0] inj_stamp;
+  int                 inj_epoch;
+  logic        [ 7:0] inj_code;
+  int                 inj_q;
+  bit                 inj_fine;
 
-  longint              expected_events    [EV_KINDS] [$];
+  longint             expected_events               [EV_KINDS] [$];
 
   // Statistics
   int entries_out = 0, hits_out = 0, runs_out = 0, injections_out = 0;
@@ -291,7 +289,7 @@ module nbk_channel_tb;
   int saturated_events = 0, saturated_runs = 0, unknown_spans = 0;
   int starts_at_idle = 0, ignored_edges = 0, inject_at_two = 0, inject_joined = 0;
   int priority_clashes = 0, syncs = 0, drops_beside_pop = 0, runs_closed_on_join = 0;
-  int own_q_seen           [4] = '{0, 0, 0, 0};
+  int own_q_seen[4] = '{0, 0, 0, 0};
   int fine_starts_by_source[3] = '{0, 0, 0};
   int coarse_hits = 0, fine_injections = 0, inject_before_larger_q = 0, coincidences = 0;
   int coincide_later = 0, fine_events_seen = 0, cross_q_seen[4] = '{0, 0, 0, 0};
@@ -319,7 +317,7 @@ module nbk_channel_tb;
   // before it. An edge in the time step of an instant may go either way, so
   // the second value is returned in either_q (-1 when there is none).
   function automatic int edge_q_of(longint n, output int either_q);
-    longint instant                [4];
+    longint instant[4];
     longint rise = disc_rise_ps[n];
     int     q = 4;
     either_q = -1;
@@ -549,18 +547,13 @@ module nbk_channel_tb;
       end
       if (enable)
         `NBK_CHECK(edge_q === 2'(own_q), $sformatf(
-                   "cycle %0d: edge_q %0d, expected %0d%s",
-                   cycle,
-                   edge_q,
-                   own_q,
-                   either_q >= 0 ? $sformatf(
-                       " or %0d", either_q
-                   ) : ""));
+                   "cycle %0d: edge_q %0d, expected %0d%s", cycle, edge_q, own_q,
+                   either_q >= 0 ? $sformatf(" or %0d", either_q) : ""));
     end
     if (rise) disc_rise_ps.delete(cycle - 2);
 
     // Outputs of this cycle
-    expected_start = seq_active && seq.conv_start == cycle;
+    expected_start  = seq_active && seq.conv_start == cycle;
     if (adc_start !== expected_start)
       `NBK_ERROR($sformatf(
                  "cycle %0d: adc_start %b, expected %b", cycle, adc_start, expected_start));
@@ -845,11 +838,11 @@ module nbk_channel_tb;
   task automatic start_disc_pulse(bit aimed = 1'b0);
     longint edge_cycle = cycle + 1;
     bit     late_write = 1'b0;
-    real    now_ns = $realtime;
-    real    next_edge_ns = now_ns + CLOCK_NS / 2;
-    real    earliest_ns = disc_fall_ns + 2 * CLOCK_NS + EDGE_MARGIN_PS / 1000.0;
-    real    offset_ns;
-    real    high_ns;
+    real now_ns = $realtime;
+    real next_edge_ns = now_ns + CLOCK_NS / 2;
+    real earliest_ns = disc_fall_ns + 2 * CLOCK_NS + EDGE_MARGIN_PS / 1000.0;
+    real offset_ns;
+    real high_ns;
     if (disc_high) return;
     offset_ns = EDGE_MARGIN_PS / 1000.0 + $urandom_range(CLOCK_PS - 2 * EDGE_MARGIN_PS) / 1000.0;
     if (fine_test) begin
@@ -1308,13 +1301,12 @@ module nbk_channel_tb;
       `NBK_CHECK_EQ(expected_events[kind].size(), 0, $sformatf("events of kind %0d left", kind));
     // One event per saturated run. A run whose span crossed a sync is not
     // judged by the model and may or may not have saturated.
-    `NBK_CHECK(
-        saturated_events >= saturated_runs && saturated_events <= saturated_runs + unknown_spans,
-        $sformatf(
-        "run_saturated_event %0d times for %0d saturated runs and %0d runs of unknown span",
-        saturated_events,
-        saturated_runs,
-        unknown_spans));
+    `NBK_CHECK(saturated_events >= saturated_runs &&
+                   saturated_events <= saturated_runs + unknown_spans, $sformatf(
+               "run_saturated_event %0d times for %0d saturated runs and %0d runs of unknown span",
+               saturated_events,
+               saturated_runs,
+               unknown_spans));
     `NBK_CHECK_EQ(fine_expected.size(), 0, "fine events left");
     require(hits_out >= target_entries / 2, "enough hits");
     case (test_name)
@@ -1438,8 +1430,8 @@ module nbk_channel_tb;
         test_name, own_q_seen[0], own_q_seen[1], own_q_seen[2], own_q_seen[3], cross_q_seen[0],
         cross_q_seen[1], cross_q_seen[2], cross_q_seen[3], fine_starts_by_source[SRC_SELF],
         fine_starts_by_source[SRC_CROSS], fine_starts_by_source[SRC_PERIODIC], fine_injections,
-        inject_before_larger_q, spec_example_cases, coincidences, coincide_later, coarse_hits,
-        fine_switches, fine_events_seen);
+        inject_before_larger_q, spec_example_cases, coincidences, coincide_later, coarse_hits, fine_switches,
+        fine_events_seen);
     `NBK_FINISH;
   end
 

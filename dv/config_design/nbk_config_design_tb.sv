@@ -454,13 +454,13 @@ module nbk_config_design_tb;
     reply_t      reply;
     spec_register(command.addr, access, reset, mask);
     model_read(command.addr, value, error);
-    reply.hold_mark = 0;
+    reply.hold_mark  = 0;
     reply.link_reset = 0;
-    reply.held = command.held;
-    reply.period = held_period;
+    reply.held       = command.held;
+    reply.period     = held_period;
     reply.releasing  = command.held && command.write && command.addr == ADDR_ROUTE &&
         !command.data[8];
-    reply.port = command.port;
+    reply.port       = command.port;
     reply.port_valid = !upstream_valid;
     if (command.write) begin
       case (access)
@@ -506,8 +506,7 @@ module nbk_config_design_tb;
 
   function automatic int held_waiting();
     int count = 0;
-    foreach (expected_replies[i])
-    if (expected_replies[i].held && !expected_replies[i].releasing) count++;
+    foreach (expected_replies[i]) if (expected_replies[i].held && !expected_replies[i].releasing) count++;
     return count;
   endfunction
 
@@ -529,15 +528,15 @@ module nbk_config_design_tb;
       bit held_now;
       bit released_next;
       bit refused_now;
-      clear_now   = 0;
+      clear_now = 0;
       refused_now = 0;
-      next_reg    = model_reg;
+      next_reg  = model_reg;
 
       for (int i = PULSE_DELAY - 1; i > 0; i--) planned_pulses[i] = planned_pulses[i-1];
       planned_pulses[0] = '0;
 
       // Held state of this cycle, and the refusal decided the cycle after the take
-      held_now          = model_reg[ADDR_ROUTE][8] || (hold_active && !model_released);
+      held_now = model_reg[ADDR_ROUTE][8] || (hold_active && !model_released);
       if (held_now && !model_held_prev) held_period++;
       model_held_prev = held_now;
       if (in_flight.size() != 0 && in_flight_due[0] == cycle + 1) begin
@@ -559,7 +558,7 @@ module nbk_config_design_tb;
       end
 
       // Command executed in this cycle
-      live          = 0;
+      live = 0;
       released_next = model_released && hold_active;
       if (in_flight.size() != 0 && in_flight_due[0] == cycle) begin
         live         = 1;
@@ -567,7 +566,7 @@ module nbk_config_design_tb;
         void'(in_flight_due.pop_front());
         if (live_command.refused) begin
           refused_now = 1;
-          live        = 0;
+          live = 0;
         end else begin
           model_execute(live_command, next_reg, clear_now);
           if (live_command.held && live_command.write &&
@@ -637,8 +636,8 @@ module nbk_config_design_tb;
         fine_count[q] = (fine_count[q] > 32'hFFFF_FFFF - hits) ? 32'hFFFF_FFFF : fine_count[q] + hits;
       end
       model_failover_seen = (model_failover_seen && !clear_now) || failover_event;
-      model_refused       = saturating_add(clear_now ? 0 : model_refused, refused_now, '1);
-      model_released      = released_next;
+      model_refused = saturating_add(clear_now ? 0 : model_refused, refused_now, '1);
+      model_released = released_next;
 
       // Replies leaving in this cycle
       if (m_reply_valid && m_reply_ready) begin
@@ -700,15 +699,8 @@ module nbk_config_design_tb;
       end
       check_equal("cfg_chip_id", cfg_chip_id, model_reg[8'h01]);
       check_equal("mode outputs", {
-                  cfg_delta,
-                  1'b0,
-                  cfg_fine,
-                  cfg_src_inject,
-                  cfg_src_periodic,
-                  cfg_src_cross,
-                  cfg_src_self,
-                  cfg_readout
-                  }, model_reg[8'h02]);
+                  cfg_delta, 1'b0, cfg_fine, cfg_src_inject, cfg_src_periodic, cfg_src_cross,
+                  cfg_src_self, cfg_readout}, model_reg[8'h02]);
       check_equal("cfg_failover_mask", cfg_failover_mask, model_reg[ADDR_ROUTE][3:0]);
       check_equal("cfg_hold", cfg_hold, model_reg[ADDR_ROUTE][8]);
       check_equal("cfg_command_mask", cfg_command_mask, model_reg[ADDR_COMMAND_MASK]);
@@ -890,14 +882,7 @@ module nbk_config_design_tb;
     int unsigned patterns[6];
     check_equal("cfg_sync_base after reset", cfg_sync_base, 0);
     send(0, ADDR_SYNC_BASE, $urandom);
-    patterns = '{
-        32'hFFFF_FFFF,
-        32'h0000_0000,
-        32'hAAAA_5555,
-        32'h5555_AAAA,
-        32'hFF00_0000,
-        $urandom
-    };
+    patterns = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hAAAA_5555, 32'h5555_AAAA, 32'hFF00_0000, $urandom};
     foreach (patterns[i]) begin
       send(1, ADDR_SYNC_BASE, patterns[i]);
       send(0, ADDR_SYNC_BASE, $urandom);
@@ -1149,7 +1134,7 @@ module nbk_config_design_tb;
     if (router_model) begin
       if (m_reply_valid && m_reply_ready && m_reply_hold_mark) hold_pending = 1;
       if (hold_pending && !m_reply_valid) begin
-        hold_active <= 1'b1;
+        hold_active  <= 1'b1;
         hold_pending = 0;
       end
       if (route_write && !cfg_hold) begin
@@ -1166,19 +1151,19 @@ module nbk_config_design_tb;
   task automatic hold_round(input string what, input int held_commands, input int earlier,
                             input int already_held = 0);
     longint unsigned replies_before;
-    int unsigned     scratch_before;
-    int              cycles;
-    int              total;
-    int              kept;
-    total          = held_commands + already_held;
-    kept           = (total < HELD_REPLIES) ? total : HELD_REPLIES;
+    int unsigned scratch_before;
+    int          cycles;
+    int          total;
+    int          kept;
+    total = held_commands + already_held;
+    kept  = (total < HELD_REPLIES) ? total : HELD_REPLIES;
     replies_before = replies_seen;
     scratch_before = model_reg[ADDR_SCRATCH];
     for (int i = 0; i < held_commands; i++) begin
       case (i % 4)
-        0:       send(0, ADDR_SCRATCH, 0);
-        1:       send(1, ADDR_SCRATCH, $urandom);
-        2:       send(1, ADDR_ACTION, 32'h1 << (i % 4));
+        0: send(0, ADDR_SCRATCH, 0);
+        1: send(1, ADDR_SCRATCH, $urandom);
+        2: send(1, ADDR_ACTION, 32'h1 << (i % 4));
         default: send(0, ADDR_CHIP_ID, 0);
       endcase
     end
@@ -1190,7 +1175,8 @@ module nbk_config_design_tb;
     check_equal({what, ": held commands all taken"}, command_queue.size() + in_flight.size(), 0);
     repeat (50) @(negedge clk);
     check_equal({what, ": replies sent while held"}, replies_seen, replies_before);
-    check_equal({what, ": held replies waiting in the model"}, held_waiting(), kept);
+    check_equal({what, ": held replies waiting in the model"}, held_waiting(),
+                kept);
 
     // The releasing write, then the counter and SCRATCH
     block_ready = 0;
@@ -1200,7 +1186,8 @@ module nbk_config_design_tb;
     drain();
     check_equal({what, ": replies after the release"}, replies_seen - replies_before,
                 earlier + 1 + kept - already_held + 2 + already_held);
-    check_equal({what, ": refusals counted"}, model_refused, total - kept);
+    check_equal({what, ": refusals counted"}, model_refused,
+                total - kept);
     if (total <= 1) check_equal({what, ": SCRATCH"}, model_reg[ADDR_SCRATCH], scratch_before);
   endtask
 
@@ -1249,7 +1236,7 @@ module nbk_config_design_tb;
   endtask
 
   // Fine-time fields and the code-density counters
-  bit          random_fine = 0;
+  bit random_fine = 0;
   int unsigned fine_percent = 30;
 
   always @(negedge clk) begin

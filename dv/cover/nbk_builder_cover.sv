@@ -25,13 +25,13 @@ module nbk_builder_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire       active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   // Pair packet fields
   wire [1:0] format = lane_packet[9:8];
   wire [6:0] delta_a = lane_packet[37:31];
   wire [6:0] delta_b = lane_packet[16:10];
-  wire       next_sample = delta_b == 7'd0 && lane_packet[30:25] == lane_packet[51:46];
+  wire next_sample = delta_b == 7'd0 && lane_packet[30:25] == lane_packet[51:46];
 
   // Entry B as the next sample of entry A's hit
   c_pair_next_sample :
@@ -59,8 +59,8 @@ module nbk_builder_cover (
   logic [1:0] cut_cause;
   always_comb begin
     case (event_subtype)
-      3'd3:    cut_cause = 2'd0;
-      3'd0:    cut_cause = 2'd1;
+      3'd3: cut_cause = 2'd0;
+      3'd0: cut_cause = 2'd1;
       default: cut_cause = 2'd2;
     endcase
     if (!(event_taken && event_cut)) cut_cause = 2'd3;

@@ -17,7 +17,7 @@ module nbk_channel_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire        active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   // A channel never starts two sources in one cycle, but an injection can
   // be written in the cycle a sequence starts. The injection is rarer, so it
@@ -53,7 +53,9 @@ module nbk_channel_cover (
   end
 
   covergroup cg_readout_source with function sample (logic [1:0] mode, logic [1:0] started_by);
-    readout_mode: coverpoint mode {bins streaming = {0}; bins triggered = {1}; bins combined = {2};}
+    readout_mode: coverpoint mode {
+      bins streaming = {0}; bins triggered = {1}; bins combined = {2};
+    }
     source: coverpoint started_by {
       bins cross_trigger = {0}; bins self_trigger = {1}; bins periodic = {2}; bins injection = {3};
     }
@@ -61,7 +63,9 @@ module nbk_channel_cover (
   endgroup
 
   covergroup cg_hit_samples with function sample (logic [1:0] count);
-    samples: coverpoint count {bins one = {0}; bins two = {1}; bins three = {2}; bins four = {3};}
+    samples: coverpoint count {
+      bins one = {0}; bins two = {1}; bins three = {2}; bins four = {3};
+    }
   endgroup
 
   cg_readout_source readout_source = new;

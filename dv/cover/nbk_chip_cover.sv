@@ -19,12 +19,12 @@ module nbk_chip_packet_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire        active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
-  wire  [2:0] subtype = data[51:49];
-  wire        own = data[63:59] == 5'd0;
-  wire        command = kind == 2'd0 && subtype == 3'd6;
-  wire        report = kind == 2'd0 && subtype == 3'd5;
+  wire [2:0] subtype = data[51:49];
+  wire own = data[63:59] == 5'd0;
+  wire command = kind == 2'd0 && subtype == 3'd6;
+  wire report = kind == 2'd0 && subtype == 3'd5;
 
   // Kind, control subtype, and for a drop run whether the hit buffer or a
   // channel made it
@@ -199,25 +199,25 @@ endmodule
 bind nbk_chip nbk_chip_cover #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_chip_cover (
-    .clk(clk),
-    .rst(rst),
+    .clk            (clk),
+    .rst            (rst),
     .upstream_change(upstream_change),
-    .failover_event(failover_event),
-    .upstream_old(upstream_old),
-    .tx_packet_open({
+    .failover_event (failover_event),
+    .upstream_old   (upstream_old),
+    .tx_packet_open ({
       g_port[3].u_link_tx.packet_open_reg,
       g_port[2].u_link_tx.packet_open_reg,
       g_port[1].u_link_tx.packet_open_reg,
       g_port[0].u_link_tx.packet_open_reg
     }),
-    .fifo_level(fifo_level),
-    .local_valid(local_valid),
-    .local_held(u_router.local_valid_reg),
-    .sync_load(sync_load),
-    .head_valid(head_valid),
-    .buffer_level(buffer_level),
-    .tx_pkt_valid(tx_pkt_valid),
-    .tx_pkt_ready(tx_pkt_ready),
-    .tx_pkt_data(tx_pkt_data),
-    .tx_pkt_kind(tx_pkt_kind)
+    .fifo_level     (fifo_level),
+    .local_valid    (local_valid),
+    .local_held     (u_router.local_valid_reg),
+    .sync_load      (sync_load),
+    .head_valid     (head_valid),
+    .buffer_level   (buffer_level),
+    .tx_pkt_valid   (tx_pkt_valid),
+    .tx_pkt_ready   (tx_pkt_ready),
+    .tx_pkt_data    (tx_pkt_data),
+    .tx_pkt_kind    (tx_pkt_kind)
 );

@@ -23,7 +23,7 @@ module nbk_channel_fine_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire  active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   // Source of the sequence in progress
   logic cross_sequence;
@@ -33,12 +33,12 @@ module nbk_channel_fine_cover (
 
   // hit_event is an item written as its own entry, never one that joins a
   // drop run, and an item that is not a completed hit is an injection
-  wire        hit_written = active && hit_event && hit_complete;
-  wire        inject_written = active && hit_event && !hit_complete;
+  wire hit_written = active && hit_event && hit_complete;
+  wire inject_written = active && hit_event && !hit_complete;
 
   // Nonzero fine time from elsewhere than the channel's own edge
-  wire        cross_nonzero = hit_written && cross_sequence && seq_fine && seq_q != 2'd0;
-  wire        inject_nonzero = inject_written && inject_fine && inject_q != 2'd0;
+  wire cross_nonzero = hit_written && cross_sequence && seq_fine && seq_q != 2'd0;
+  wire inject_nonzero = inject_written && inject_fine && inject_q != 2'd0;
 
   // Held at the rising edge and sampled at the falling edge, because our
   // simulator (5.052) evaluates coverpoints with the values after the edge.
@@ -117,9 +117,9 @@ module nbk_fine_phase_cover #(
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire               active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
-  wire               hit_edge = active && fine_enable && (edge_seen != '0);
+  wire hit_edge = active && fine_enable && (edge_seen != '0);
 
   logic [PHASES-1:0] stopped_high;
   logic [PHASES-1:0] stopped_low;
@@ -190,7 +190,7 @@ module nbk_timing_fine_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire  active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   logic fine_active_last;
   always @(posedge clk) fine_active_last <= fine_active;

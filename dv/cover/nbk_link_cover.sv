@@ -15,7 +15,7 @@ module nbk_link_tx_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire        active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   // Our simulator evaluates coverpoints with the values after the clock
   // edge, so the mode is held at the edge and sampled at the falling edge.
@@ -31,7 +31,9 @@ module nbk_link_tx_cover (
   end
 
   covergroup cg_port_mode with function sample (logic [1:0] value);
-    mode: coverpoint value {bins normal = {0}; bins loopback = {1}; bins prbs = {2};}
+    mode: coverpoint value {
+      bins normal = {0}; bins loopback = {1}; bins prbs = {2};
+    }
   endgroup
 
   cg_port_mode port_modes = new;

@@ -16,7 +16,7 @@ module nbk_matcher_table_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire        active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   wire [31:0] window_first = s_trig_time - {19'd0, pre};
   wire [31:0] window_last = s_trig_time + {16'd0, post};

@@ -16,7 +16,7 @@ module nbk_timing_port_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire        active = reset_seen && !rst;
+  wire active = reset_seen && !rst;
 
   // The receive phase moves after the port's last probe reply and before
   // the next SYNC arrives on the port

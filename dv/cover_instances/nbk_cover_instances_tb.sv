@@ -1,11 +1,8 @@
 // Two instances of each chip-level cover module, driven with different values
 module nbk_cover_instances_tb;
 
-  import "DPI-C" function void cover_expect(
-    input string instance_name,
-    input string point,
-    input int    count
-  );
+  import "DPI-C" function void cover_expect(input string instance_name, input string point,
+                                            input int count);
 
   localparam int EVENTS = 200;
 
@@ -16,13 +13,13 @@ module nbk_cover_instances_tb;
   nbk_tb_watchdog #(.DEFAULT_CYCLES(20000)) u_watchdog (.clk(clk));
 
   // Channel covers
-  logic [ 1:0] readout     [2];
-  logic        cross_start [2];
-  logic        self_start  [2];
-  logic        force_start [2];
-  logic        inject_go   [2];
-  logic        hit_complete[2];
-  logic [ 1:0] hit_samples [2];
+  logic [1:0] readout      [2];
+  logic       cross_start  [2];
+  logic       self_start   [2];
+  logic       force_start  [2];
+  logic       inject_go    [2];
+  logic       hit_complete [2];
+  logic [1:0] hit_samples  [2];
 
   // Packet covers, one port each
   logic        packet_valid[2];
@@ -30,8 +27,8 @@ module nbk_cover_instances_tb;
   logic [ 1:0] packet_kind [2];
 
   // Transmitter covers
-  logic        boundary    [2];
-  logic [ 1:0] port_mode   [2];
+  logic       boundary[2];
+  logic [1:0] port_mode[2];
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     nbk_channel_cover u_channel_cover (
@@ -91,23 +88,9 @@ module nbk_cover_instances_tb;
   localparam string INDEX_NAMES[4] = '{"first", "second", "third", "fourth"};
   localparam string MODE_NAMES[3] = '{"normal", "loopback", "prbs"};
   localparam string CLASS_NAMES[16] = '{
-      "conv_timeout",
-      "late_done",
-      "channel_drop",
-      "buffer_drop",
-      "packet_crc",
-      "field_crc",
-      "code",
-      "hop_kill",
-      "lock_lost",
-      "failover",
-      "fifo_overflow",
-      "stale_epoch",
-      "run_saturated",
-      "prbs",
-      "packet_abort",
-      "trigger"
-  };
+      "conv_timeout", "late_done", "channel_drop", "buffer_drop", "packet_crc", "field_crc",
+      "code", "hop_kill", "lock_lost", "failover", "fifo_overflow", "stale_epoch",
+      "run_saturated", "prbs", "packet_abort", "trigger"};
 
   // Each side keeps to its own half of every coverpoint, so a bin counted by
   // the wrong instance shows up as a wrong total. The first side takes
@@ -118,19 +101,19 @@ module nbk_cover_instances_tb;
     int mode;
     int source;
     int samples;
-    mode          = side == 0 ? $urandom_range(1) : 2;
-    source        = side == 0 ? $urandom_range(1) : 2 + $urandom_range(1);
-    samples       = 2 * side + $urandom_range(1);
+    mode    = side == 0 ? $urandom_range(1) : 2;
+    source  = side == 0 ? $urandom_range(1) : 2 + $urandom_range(1);
+    samples = 2 * side + $urandom_range(1);
     readout[side] = 2'(mode);
 
     case (source)
-      0:       cross_start[side] = 1'b1;
-      1:       self_start[side] = 1'b1;
-      2:       force_start[side] = 1'b1;
+      0: cross_start[side] = 1'b1;
+      1: self_start[side] = 1'b1;
+      2: force_start[side] = 1'b1;
       default: inject_go[side] = 1'b1;
     endcase
-    count(side, {
-          "cg_readout_source.readout_x_source.", READOUT_NAMES[mode], "_x_", SOURCE_NAMES[source]});
+    count(side, {"cg_readout_source.readout_x_source.", READOUT_NAMES[mode], "_x_",
+                 SOURCE_NAMES[source]});
     count(side, {"cg_readout_source.readout_mode.", READOUT_NAMES[mode]});
     count(side, {"cg_readout_source.source.", SOURCE_NAMES[source]});
 
@@ -145,45 +128,45 @@ module nbk_cover_instances_tb;
   endtask
 
   task automatic packet_event(int side);
-    int          choice;
-    int          index;
-    int          error_class;
+    int choice;
+    int index;
+    int error_class;
     logic [63:0] data;
-    data               = {$urandom, $urandom};
-    data[63:59]        = 5'd0;
-    choice             = $urandom_range(2);
-    index              = 2 * side + $urandom_range(1);
-    error_class        = 8 * side + $urandom_range(7);
+    data = {$urandom, $urandom};
+    data[63:59] = 5'd0;
+    choice = $urandom_range(2);
+    index = 2 * side + $urandom_range(1);
+    error_class = 8 * side + $urandom_range(7);
     packet_valid[side] = 1'b1;
 
     // A forwarded hit counts nowhere
     if (choice == 0 && $urandom_range(3) == 0) begin
       packet_kind[side] = 2'd1 + 2'(side);
-      data[63:59]       = 5'd1 + 5'($urandom_range(30));
+      data[63:59] = 5'd1 + 5'($urandom_range(30));
       packet_data[side] = data;
       return;
     end
 
     if (choice == 0) begin
       packet_kind[side] = 2'd1 + 2'(side);
-      data[13:12]       = 2'(index);
+      data[13:12] = 2'(index);
       count(side, side == 0 ? "cg_packet_type.packet.hit" : "cg_packet_type.packet.tagged_hit");
       count(side, {"cg_sample_index.index.", INDEX_NAMES[index]});
     end else if (choice == 1) begin
       packet_kind[side] = 2'd0;
-      data[51:49]       = 3'd5;
-      data[48:45]       = 4'(error_class);
+      data[51:49] = 3'd5;
+      data[48:45] = 4'(error_class);
       count(side, "cg_packet_type.packet.error_report");
       count(side, {"cg_error_class.class_code.", CLASS_NAMES[error_class]});
     end else if (side == 0) begin
       packet_kind[side] = 2'd0;
-      data[51:49]       = 3'd0;
+      data[51:49] = 3'd0;
       count(side, "cg_packet_type.packet.time_marker");
     end else begin
       // Commands are counted when forwarded, so the hop count is not zero
       packet_kind[side] = 2'd0;
-      data[51:49]       = 3'd6;
-      data[63:59]       = 5'd1 + 5'($urandom_range(30));
+      data[51:49] = 3'd6;
+      data[63:59] = 5'd1 + 5'($urandom_range(30));
       count(side, "cg_packet_type.packet.command");
     end
     packet_data[side] = data;
@@ -191,7 +174,7 @@ module nbk_cover_instances_tb;
 
   task automatic boundary_event(int side);
     int mode;
-    mode            = side == 0 ? 0 : 1 + $urandom_range(1);
+    mode = side == 0 ? 0 : 1 + $urandom_range(1);
     boundary[side]  = 1'b1;
     port_mode[side] = 2'(mode);
     count(side, {"cg_port_mode.mode.", MODE_NAMES[mode]});

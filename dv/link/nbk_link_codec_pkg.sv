@@ -1,7 +1,7 @@
 // Reference 8b10b codec and CRC-8 for the link testbench
 package nbk_link_codec_pkg;
 
-  `include "nbk_defs.vh"
+`include "nbk_defs.vh"
 
   // Code bits are held as [9:0] = a b c d e i f g h j, bit a sent first
   typedef struct packed {
@@ -14,51 +14,14 @@ package nbk_link_codec_pkg;
 
   // 5b/6b codes abcdei for negative running disparity, D.0 to D.31
   localparam bit [5:0] SIX_NEG[32] = '{
-      6'b100111,
-      6'b011101,
-      6'b101101,
-      6'b110001,
-      6'b110101,
-      6'b101001,
-      6'b011001,
-      6'b111000,
-      6'b111001,
-      6'b100101,
-      6'b010101,
-      6'b110100,
-      6'b001101,
-      6'b101100,
-      6'b011100,
-      6'b010111,
-      6'b011011,
-      6'b100011,
-      6'b010011,
-      6'b110010,
-      6'b001011,
-      6'b101010,
-      6'b011010,
-      6'b111010,
-      6'b110011,
-      6'b100110,
-      6'b010110,
-      6'b110110,
-      6'b001110,
-      6'b101110,
-      6'b011110,
-      6'b101011
-  };
+      6'b100111, 6'b011101, 6'b101101, 6'b110001, 6'b110101, 6'b101001, 6'b011001, 6'b111000,
+      6'b111001, 6'b100101, 6'b010101, 6'b110100, 6'b001101, 6'b101100, 6'b011100, 6'b010111,
+      6'b011011, 6'b100011, 6'b010011, 6'b110010, 6'b001011, 6'b101010, 6'b011010, 6'b111010,
+      6'b110011, 6'b100110, 6'b010110, 6'b110110, 6'b001110, 6'b101110, 6'b011110, 6'b101011};
 
   // 3b/4b codes fghj for negative running disparity, D.x.0 to D.x.P7
-  localparam bit [3:0] FOUR_NEG[8] = '{
-      4'b1011,
-      4'b1001,
-      4'b0101,
-      4'b1100,
-      4'b1101,
-      4'b1010,
-      4'b0110,
-      4'b1110
-  };
+  localparam bit [3:0] FOUR_NEG[8] = '{4'b1011, 4'b1001, 4'b0101, 4'b1100, 4'b1101, 4'b1010,
+                                        4'b0110, 4'b1110};
   localparam bit [3:0] FOUR_A7_NEG = 4'b0111;
 
   bit table_ready = 0;
@@ -91,10 +54,10 @@ package nbk_link_codec_pkg;
     // 6b sub-block
     six_base = (k && x == 5'd28) ? 6'b001111 : SIX_NEG[x];
     if (ones({4'b0, six_base}, 6) == 3) begin
-      six    = (!k && x == 5'd7 && rd_in) ? 6'b000111 : six_base;
+      six = (!k && x == 5'd7 && rd_in) ? 6'b000111 : six_base;
       rd_six = rd_in;
     end else begin
-      six    = rd_in ? ~six_base : six_base;
+      six = rd_in ? ~six_base : six_base;
       rd_six = !rd_in;
     end
 
@@ -103,16 +66,16 @@ package nbk_link_codec_pkg;
                                 (rd_six && (x == 5'd11 || x == 5'd13 || x == 5'd14)));
     four_base = alternate ? FOUR_A7_NEG : FOUR_NEG[y];
     if (k && x == 5'd28 && (y == 3'd1 || y == 3'd2 || y == 3'd5 || y == 3'd6)) begin
-      four   = rd_six ? four_base : ~four_base;
+      four = rd_six ? four_base : ~four_base;
       rd_out = rd_six;
     end else if (y == 3'd3) begin
-      four   = rd_six ? 4'b0011 : 4'b1100;
+      four = rd_six ? 4'b0011 : 4'b1100;
       rd_out = rd_six;
     end else if (ones({6'b0, four_base}, 4) == 2) begin
-      four   = four_base;
+      four = four_base;
       rd_out = rd_six;
     end else begin
-      four   = rd_six ? ~four_base : four_base;
+      four = rd_six ? ~four_base : four_base;
       rd_out = !rd_six;
     end
     return {six, four};
@@ -143,7 +106,7 @@ package nbk_link_codec_pkg;
 
   function automatic void build_tables();
     bit [9:0] code;
-    bit       rd_out;
+    bit rd_out;
     if (table_ready) return;
     for (int rd = 0; rd < 2; rd++) begin
       for (int kk = 0; kk < 2; kk++) begin
@@ -151,10 +114,10 @@ package nbk_link_codec_pkg;
           if (kk == 1 && !is_k_code(8'(value))) continue;
           code = encode(kk[0], 8'(value), rd[0], rd_out);
           if (dec_valid[rd][code]) $fatal(1, "codec table: code %b given twice", code);
-          dec_valid[rd][code]                                   = 1;
-          dec_k[rd][code]                                       = kk[0];
-          dec_byte[rd][code]                                    = 8'(value);
-          six_valid[rd][code[9:4]]                              = 1;
+          dec_valid[rd][code] = 1;
+          dec_k[rd][code] = kk[0];
+          dec_byte[rd][code] = 8'(value);
+          six_valid[rd][code[9:4]] = 1;
           four_valid[rd_after_six(code[9:4], rd[0])][code[3:0]] = 1;
         end
       end
@@ -169,11 +132,11 @@ package nbk_link_codec_pkg;
     build_tables();
     result = '0;
     if (dec_valid[rd_in][code]) begin
-      result.k          = dec_k[rd_in][code];
+      result.k = dec_k[rd_in][code];
       result.byte_value = dec_byte[rd_in][code];
     end else if (dec_valid[!rd_in][code]) begin
-      result.disp_err   = 1;
-      result.k          = dec_k[!rd_in][code];
+      result.disp_err = 1;
+      result.k = dec_k[!rd_in][code];
       result.byte_value = dec_byte[!rd_in][code];
     end else begin
       result.code_err = 1;
@@ -207,22 +170,23 @@ package nbk_link_codec_pkg;
   function automatic int pick_flip(bit [9:0] previous, bit [9:0] code, bit rd_in, int wanted,
                                    int first_choice);
     bit [19:0] stream;
-    bit [ 9:0] flipped;
+    bit [9:0] flipped;
     decode_t result, original;
     bit comma_made;
     int position;
     original = decode(code, rd_in);
     for (int attempt = 0; attempt < 4; attempt++) begin
       position = (first_choice + attempt) % 4;
-      flipped  = code ^ (10'h200 >> position);
+      flipped = code ^ (10'h200 >> position);
       if (!verdict_is_clean(flipped, rd_in)) continue;
       result = decode(flipped, rd_in);
       case (wanted)
-        FLIP_SUBSTITUTE: if (result.code_err || result.disp_err || result.k != original.k) continue;
+        FLIP_SUBSTITUTE:
+        if (result.code_err || result.disp_err || result.k != original.k) continue;
         FLIP_DISPARITY: if (result.code_err || !result.disp_err) continue;
         default: if (!result.code_err) continue;
       endcase
-      stream     = {previous, flipped};
+      stream = {previous, flipped};
       comma_made = 0;
       for (int start = 4; start <= 13; start++) begin
         if (start == 10 && is_comma_bits(code[9:3])) continue;
@@ -251,7 +215,7 @@ package nbk_link_codec_pkg;
     bit [7:0] value;
     for (int i = 7; i >= 0; i--) begin
       value[i] = state[6] ^ state[5];
-      state    = {state[5:0], value[i]};
+      state = {state[5:0], value[i]};
     end
     return {state, value};
   endfunction
@@ -270,10 +234,10 @@ package nbk_link_codec_pkg;
   // CRC-8 over the top n bits of value, most significant bit first
   function automatic bit [7:0] crc8(bit [63:0] value, int n);
     bit [7:0] crc = NBK_CRC_INIT;
-    bit       feedback;
+    bit feedback;
     for (int i = n - 1; i >= 0; i--) begin
       feedback = crc[7] ^ value[i];
-      crc      = {crc[6:0], 1'b0};
+      crc = {crc[6:0], 1'b0};
       if (feedback) crc = crc ^ NBK_CRC_POLY;
     end
     return crc;
@@ -292,25 +256,25 @@ package nbk_link_codec_pkg;
     case (kind)
       NBK_KIND_HIT: return NBK_K_SOP_HIT;
       NBK_KIND_TAG: return NBK_K_SOP_TAG;
-      default:      return NBK_K_SOP_CTRL;
+      default: return NBK_K_SOP_CTRL;
     endcase
   endfunction
 
   function automatic string char_name(bit k, bit [7:0] value);
     if (!k) return $sformatf("D%02h", value);
     case (value)
-      NBK_K_IDLE:        return "IDLE";
-      NBK_K_SOP_HIT:     return "SOP_HIT";
-      NBK_K_SOP_TAG:     return "SOP_TAG";
-      NBK_K_SOP_CTRL:    return "SOP_CTRL";
-      NBK_K_SYNC:        return "SYNC";
-      NBK_K_TRIG:        return "TRIG";
+      NBK_K_IDLE: return "IDLE";
+      NBK_K_SOP_HIT: return "SOP_HIT";
+      NBK_K_SOP_TAG: return "SOP_TAG";
+      NBK_K_SOP_CTRL: return "SOP_CTRL";
+      NBK_K_SYNC: return "SYNC";
+      NBK_K_TRIG: return "TRIG";
       NBK_K_PROBE_REPLY: return "PROBE_REPLY";
-      NBK_K_XON:         return "XON";
-      NBK_K_XOFF:        return "XOFF";
-      NBK_K_PROBE:       return "PROBE";
-      NBK_K_PROBE_ALL:   return "PROBE_ALL";
-      default:           return $sformatf("K%02h", value);
+      NBK_K_XON: return "XON";
+      NBK_K_XOFF: return "XOFF";
+      NBK_K_PROBE: return "PROBE";
+      NBK_K_PROBE_ALL: return "PROBE_ALL";
+      default: return $sformatf("K%02h", value);
     endcase
   endfunction
 

@@ -11,10 +11,10 @@ module nbk_link_tb;
 
   // Clock, cycle count and residence counter
 
-  logic          clk = 0;
-  longint        cycle = 0;
-  logic   [15:0] res_offset = 16'hF000;
-  logic   [15:0] res_time;
+  logic clk = 0;
+  longint cycle = 0;
+  logic [15:0] res_offset = 16'hF000;
+  logic [15:0] res_time;
 
   always begin
     #7.812ns clk = 1;
@@ -149,11 +149,9 @@ module nbk_link_tb;
   logic line_in_ab;
   assign line_in_ab = gen_select_ab ? gen_bit_ab : link_tx_a;
 
-  nbk_link_gen #(
-      .NAME("gen_ab")
-  ) u_gen_ab (
-      .clk     (clk),
-      .cycle   (cycle),
+  nbk_link_gen #(.NAME("gen_ab")) u_gen_ab (
+      .clk(clk),
+      .cycle(cycle),
       .line_bit(gen_bit_ab)
   );
 

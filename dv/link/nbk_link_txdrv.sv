@@ -29,38 +29,38 @@ module nbk_link_txdrv (
 
   typedef struct {
     bit [63:0] data;
-    bit [1:0]  kind;
+    bit [1:0] kind;
   } packet_t;
 
   typedef struct {
     bit [15:0] age;
     bit [15:0] arrival;
-    bit [6:0]  id;
+    bit [6:0] id;
   } group_t;
 
-  packet_t packet_q            [$];
-  group_t  sync_q              [$];
-  group_t  trig_q              [$];
-  group_t  reply_q             [$];
-  int      probe_count = 0;
-  int      probe_all_count = 0;
+  packet_t packet_q[$];
+  group_t sync_q[$];
+  group_t trig_q[$];
+  group_t reply_q[$];
+  int probe_count = 0;
+  int probe_all_count = 0;
 
   initial begin
-    s_pkt_valid       = 0;
-    s_pkt_data        = 0;
-    s_pkt_kind        = 0;
-    s_sync_valid      = 0;
-    s_sync_age        = 0;
-    s_sync_arrival    = 0;
-    s_sync_id         = 0;
-    s_trig_valid      = 0;
-    s_trig_age        = 0;
-    s_trig_arrival    = 0;
-    s_trig_id         = 0;
-    s_reply_valid     = 0;
-    s_reply_arrival   = 0;
-    s_reply_drift     = 0;
-    s_probe_valid     = 0;
+    s_pkt_valid = 0;
+    s_pkt_data = 0;
+    s_pkt_kind = 0;
+    s_sync_valid = 0;
+    s_sync_age = 0;
+    s_sync_arrival = 0;
+    s_sync_id = 0;
+    s_trig_valid = 0;
+    s_trig_age = 0;
+    s_trig_arrival = 0;
+    s_trig_id = 0;
+    s_reply_valid = 0;
+    s_reply_arrival = 0;
+    s_reply_drift = 0;
+    s_probe_valid = 0;
     s_probe_all_valid = 0;
   end
 
@@ -106,7 +106,7 @@ module nbk_link_txdrv (
     sync_q.delete();
     trig_q.delete();
     reply_q.delete();
-    probe_count     = 0;
+    probe_count = 0;
     probe_all_count = 0;
   endtask
 
@@ -115,34 +115,34 @@ module nbk_link_txdrv (
       if (packet_q.size() > 0) begin
         automatic packet_t item = packet_q.pop_front();
         s_pkt_valid <= 1;
-        s_pkt_data  <= item.data;
-        s_pkt_kind  <= item.kind;
+        s_pkt_data <= item.data;
+        s_pkt_kind <= item.kind;
       end else s_pkt_valid <= 0;
     end
     if (!s_sync_valid || s_sync_ready) begin
       if (sync_q.size() > 0) begin
         automatic group_t item = sync_q.pop_front();
-        s_sync_valid   <= 1;
-        s_sync_age     <= item.age;
+        s_sync_valid <= 1;
+        s_sync_age <= item.age;
         s_sync_arrival <= item.arrival;
-        s_sync_id      <= item.id;
+        s_sync_id <= item.id;
       end else s_sync_valid <= 0;
     end
     if (!s_trig_valid || s_trig_ready) begin
       if (trig_q.size() > 0) begin
         automatic group_t item = trig_q.pop_front();
-        s_trig_valid   <= 1;
-        s_trig_age     <= item.age;
+        s_trig_valid <= 1;
+        s_trig_age <= item.age;
         s_trig_arrival <= item.arrival;
-        s_trig_id      <= item.id;
+        s_trig_id <= item.id;
       end else s_trig_valid <= 0;
     end
     if (!s_reply_valid || s_reply_ready) begin
       if (reply_q.size() > 0) begin
         automatic group_t item = reply_q.pop_front();
-        s_reply_valid   <= 1;
+        s_reply_valid <= 1;
         s_reply_arrival <= item.arrival;
-        s_reply_drift   <= item.id;
+        s_reply_drift <= item.id;
       end else s_reply_valid <= 0;
     end
     if (!s_probe_valid || s_probe_ready) begin

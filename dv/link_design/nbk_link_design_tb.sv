@@ -100,16 +100,16 @@ module nbk_link_design_tb;
   // verilator lint_off ZERODLY
   always @(line_whole) line_late <= #(delay_fraction) line_whole;
   // verilator lint_on ZERODLY
-  wire        line_out = (delay_fraction == 0) ? line_whole : line_late;
+  wire       line_out = (delay_fraction == 0) ? line_whole : line_late;
 
   // Optional far end in loopback between the line and the receiver
-  bit         through_loop = 1'b0;
-  wire        loop_link_tx;
-  wire        loop_valid;
-  wire  [8:0] loop_char;
-  bit         sop_test = 1'b0;
-  logic       rewrite_out = 1'b0;
-  wire        link_rx = sop_test ? rewrite_out : (through_loop ? loop_link_tx : line_out);
+  bit        through_loop = 1'b0;
+  wire       loop_link_tx;
+  wire       loop_valid;
+  wire [8:0] loop_char;
+  bit        sop_test = 1'b0;
+  logic      rewrite_out = 1'b0;
+  wire       link_rx = sop_test ? rewrite_out : (through_loop ? loop_link_tx : line_out);
 
   nbk_link_rx u_loop_rx (
       .clk              (clk),
@@ -398,36 +398,31 @@ module nbk_link_design_tb;
   localparam logic [9:0] CODE_INVALID = 10'b101010_1111;
 
   typedef struct {
-    longint at;
-    logic   value;
+    longint     at;
+    logic       value;
   } line_bit_t;
 
-  line_bit_t       rewrite_line                   [$];
-  int              rewrite_request = REWRITE_NONE;
-  longint          rewrite_start = -1;
-  logic      [9:0] rewrite_code = '0;
+  line_bit_t  rewrite_line   [$];
+  int         rewrite_request = REWRITE_NONE;
+  longint     rewrite_start = -1;
+  logic [9:0] rewrite_code = '0;
 
   task automatic arm_rewrite(logic [9:0] code);
     int disparity = (code == CODE_SOP_CTRL[1] || code == CODE_SOP_HIT[1] ||
                      code == CODE_SOP_TAG[1]) ? 1 : 0;
     rewrite_start = cycle - longint'(REWRITE_BACK_CYCLES);
     case (rewrite_request)
-      REWRITE_DATA:       rewrite_code = CODE_D21_5;
+      REWRITE_DATA: rewrite_code = CODE_D21_5;
       REWRITE_CODE_ERROR: rewrite_code = CODE_INVALID;
-      REWRITE_K:          rewrite_code = CODE_IDLE[disparity];
+      REWRITE_K: rewrite_code = CODE_IDLE[disparity];
       default: begin
         rewrite_code  = CODE_INVALID;
         rewrite_start = rewrite_start + longint'(CUT_CHAR * NBK_CLOCKS_PER_CHAR);
       end
     endcase
     if ($test$plusargs("debug"))
-      $display(
-          "%0d rewrite %0d from cycle %0d with %b",
-          cycle,
-          rewrite_request,
-          rewrite_start,
-          rewrite_code
-      );
+      $display("%0d rewrite %0d from cycle %0d with %b", cycle, rewrite_request, rewrite_start,
+               rewrite_code);
     rewrite_request = REWRITE_NONE;
   endtask
 
@@ -464,16 +459,8 @@ module nbk_link_design_tb;
   // IDLE costs its packet and gives exactly one lost start-of-packet. A
   // packet cut by a code error gives an abort and no lost start-of-packet.
   task automatic run_sop_lost_test();
-    int kinds[8] = '{
-        REWRITE_DATA,
-        REWRITE_CODE_ERROR,
-        REWRITE_K,
-        REWRITE_CUT,
-        REWRITE_K,
-        REWRITE_CODE_ERROR,
-        REWRITE_DATA,
-        REWRITE_CUT
-    };
+    int kinds[8] = '{REWRITE_DATA, REWRITE_CODE_ERROR, REWRITE_K, REWRITE_CUT, REWRITE_K,
+                     REWRITE_CODE_ERROR, REWRITE_DATA, REWRITE_CUT};
     int lost_before;
     int aborts_before;
     int packets_lost = 0;

@@ -88,10 +88,10 @@ module nbk_matcher_tb;
     bit emitted;
   } record_t;
 
-  record_t records[$];
-  int pending[$];
-  int buffered[$];
-  int read_back[$];
+  record_t records  [$];
+  int      pending  [$];
+  int      buffered [$];
+  int      read_back[$];
 
   logic [1:0] readout_order[3] = '{NBK_READOUT_TRIGGERED, NBK_READOUT_COMBINED, NBK_READOUT_STREAM};
 
@@ -347,8 +347,7 @@ module nbk_matcher_tb;
         if (readout == NBK_READOUT_TRIGGERED && tag < 0) return 1'b0;
         kind = (tag < 0) ? NBK_KIND_HIT : NBK_KIND_TAG;
         // With fine time only sample 0 of a tagged hit leaves tagged
-        if (data[NBK_REC_FINE] && data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] != 0)
-          kind = NBK_KIND_HIT;
+        if (data[NBK_REC_FINE] && data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] != 0) kind = NBK_KIND_HIT;
         packet[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO] = data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO];
         packet[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO] = data[NBK_REC_STAMP_LO+:24];
         packet[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO] = data[NBK_REC_CODE_HI:NBK_REC_CODE_LO];
@@ -600,15 +599,8 @@ module nbk_matcher_tb;
           else if (!flagged[i].overwritten) begin
             `NBK_ERROR($sformatf(
                        "summary id %0d late %0d busy %0d missed %0d ahead of waiting id %0d late %0d busy %0d missed %0d",
-                       id,
-                       late,
-                       busy,
-                       missed,
-                       flagged[i].id,
-                       flagged[i].late,
-                       flagged[i].busy,
-                       flagged[i].missed
-                       ));
+                       id, late, busy, missed, flagged[i].id, flagged[i].late, flagged[i].busy,
+                       flagged[i].missed));
             break;
           end
         end
@@ -618,8 +610,7 @@ module nbk_matcher_tb;
         flagged_emitted++;
       end else begin
         `NBK_ERROR($sformatf(
-                   "unexpected summary id %0d late %0d busy %0d missed %0d", id, late, busy, missed
-                   ));
+                   "unexpected summary id %0d late %0d busy %0d missed %0d", id, late, busy, missed));
       end
       if (found >= 0) flagged[found].seen = 1'b1;
       return;
@@ -717,14 +708,8 @@ module nbk_matcher_tb;
       if (kind_of(index) == NBK_REC_HIT) begin
         logic [63:0] data = records[index].data;
         `NBK_CHECK(evt_fine === data[NBK_REC_FINE] && evt_q === data[NBK_REC_Q_HI:NBK_REC_Q_LO],
-                   $sformatf(
-                   "record %0d left with fine %0d q %0d, expected fine %0d q %0d",
-                   index,
-                   evt_fine,
-                   evt_q,
-                   data[NBK_REC_FINE],
-                   data[NBK_REC_Q_HI:NBK_REC_Q_LO]
-                   ));
+                   $sformatf("record %0d left with fine %0d q %0d, expected fine %0d q %0d", index,
+                             evt_fine, evt_q, data[NBK_REC_FINE], data[NBK_REC_Q_HI:NBK_REC_Q_LO]));
         if (data[NBK_REC_FINE]) begin
           bit multi;
           fine_by_q[data[NBK_REC_Q_HI:NBK_REC_Q_LO]]++;
@@ -1131,10 +1116,8 @@ module nbk_matcher_tb;
     run_random(12000);
     $display("flood: %0d flagged summaries left in order, at most %0d waiting", flagged_emitted,
              most_waiting);
-    `NBK_CHECK(most_waiting > 16, $sformatf(
-               "only %0d flagged summaries waited at once", most_waiting));
-    `NBK_CHECK_EQ(flagged_emitted, model_late + model_busy + model_missed,
-                  "flagged summaries left");
+    `NBK_CHECK(most_waiting > 16, $sformatf("only %0d flagged summaries waited at once", most_waiting));
+    `NBK_CHECK_EQ(flagged_emitted, model_late + model_busy + model_missed, "flagged summaries left");
   endtask
 
   task automatic test_dropruns(logic [1:0] mode);
@@ -1182,10 +1165,9 @@ module nbk_matcher_tb;
       trig_per_mille = 10;
       run_per_mille  = 2;
       run_random(k == 2 ? 6000 : 15000);
-      $display(
-          "fine %0d: fine hits tagged %0d, continued untagged %0d, untagged %0d, by q %0d %0d %0d %0d; coarse samples tagged after the first %0d",
-          readout_order[k], fine_tagged, fine_continued, fine_untagged, fine_by_q[0], fine_by_q[1],
-          fine_by_q[2], fine_by_q[3], coarse_tagged_later);
+      $display("fine %0d: fine hits tagged %0d, continued untagged %0d, untagged %0d, by q %0d %0d %0d %0d; coarse samples tagged after the first %0d",
+               readout_order[k], fine_tagged, fine_continued, fine_untagged, fine_by_q[0],
+               fine_by_q[1], fine_by_q[2], fine_by_q[3], coarse_tagged_later);
       if (readout_order[k] != NBK_READOUT_STREAM) begin
         `NBK_CHECK(fine_tagged > 0, "fine hits tagged");
         `NBK_CHECK(fine_continued > 0, "later samples of tagged fine hits");

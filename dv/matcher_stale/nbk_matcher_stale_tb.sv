@@ -98,26 +98,26 @@ module nbk_matcher_stale_tb;
     logic [NBK_BODY_W-1:0] body;
   } record_t;
 
-  record_t                  stream                [$];
-  int                       next_read = 0;
-  int                       released = 0;
-  int                       expected_next = 0;
+  record_t               stream         [$];
+  int                    next_read = 0;
+  int                    released = 0;
+  int                    expected_next = 0;
 
   // Run state
-  int                       cycle = 0;
-  int                       epoch_count = 0;
-  int                       sync_sequence = 0;
-  logic    [          31:0] trigger_time = '0;
-  int                       trigger_id = 0;
-  int                       early_hit = -1;
-  bit                       early_hit_left = 1'b0;
-  int                       stale_pulses = 0;
-  int                       accepted_pulses = 0;
-  int                       flagged_pulses = 0;
-  int                       summaries = 0;
-  bit                       held = 1'b0;
-  logic    [           1:0] held_kind;
-  logic    [NBK_BODY_W-1:0] held_body;
+  int                    cycle = 0;
+  int                    epoch_count = 0;
+  int                    sync_sequence = 0;
+  logic [31:0]           trigger_time = '0;
+  int                    trigger_id = 0;
+  int                    early_hit = -1;
+  bit                    early_hit_left = 1'b0;
+  int                    stale_pulses = 0;
+  int                    accepted_pulses = 0;
+  int                    flagged_pulses = 0;
+  int                    summaries = 0;
+  bit                    held = 1'b0;
+  logic [1:0]            held_kind;
+  logic [NBK_BODY_W-1:0] held_body;
 
   // Records and their events
   function automatic logic [NBK_BODY_W-1:0] hit_body(logic [63:0] data, bit with_tag);
@@ -134,22 +134,22 @@ module nbk_matcher_stale_tb;
   function automatic void push_hit(int role);
     record_t item;
     bit      with_tag = role == 0 && readout != NBK_READOUT_STREAM;
-    item.data                                        = '0;
-    item.data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
-    item.data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]     = 2'(epoch_count);
-    item.data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = now;
-    item.data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = 6'($urandom);
-    item.data[NBK_REC_CODE_HI:NBK_REC_CODE_LO]       = 8'($urandom);
-    item.leaves                                      = with_tag || readout != NBK_READOUT_TRIGGERED;
-    item.kind                                        = with_tag ? NBK_KIND_TAG : NBK_KIND_HIT;
-    item.body                                        = hit_body(item.data, with_tag);
+    item.data                                         = '0;
+    item.data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]        = NBK_REC_HIT;
+    item.data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]      = 2'(epoch_count);
+    item.data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]      = now;
+    item.data[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO]  = 6'($urandom);
+    item.data[NBK_REC_CODE_HI:NBK_REC_CODE_LO]        = 8'($urandom);
+    item.leaves = with_tag || readout != NBK_READOUT_TRIGGERED;
+    item.kind   = with_tag ? NBK_KIND_TAG : NBK_KIND_HIT;
+    item.body   = hit_body(item.data, with_tag);
     if (role == 0) early_hit = stream.size();
     stream.push_back(item);
   endfunction
 
   function automatic void push_sync_marker(logic [31:0] jump);
-    record_t        item;
-    logic    [63:0] packet = '0;
+    record_t     item;
+    logic [63:0] packet = '0;
     item.data                                    = '0;
     item.data[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_SYNC_MARKER;
     item.data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
@@ -197,18 +197,14 @@ module nbk_matcher_stale_tb;
     end
     while (expected_next < next_read && !stream[expected_next].leaves) expected_next++;
     if (expected_next >= next_read) begin
-      `NBK_ERROR($sformatf(
-                 "event kind %0d body 'h%011h with no record to account for it", kind, body));
+      `NBK_ERROR($sformatf("event kind %0d body 'h%011h with no record to account for it", kind,
+                           body));
       return;
     end
     `NBK_CHECK(kind === stream[expected_next].kind && body === stream[expected_next].body,
-               $sformatf(
-               "record %0d left as kind %0d body 'h%011h, expected kind %0d body 'h%011h",
-               expected_next,
-               kind,
-               body,
-               stream[expected_next].kind,
-               stream[expected_next].body));
+               $sformatf("record %0d left as kind %0d body 'h%011h, expected kind %0d body 'h%011h",
+                         expected_next, kind, body, stream[expected_next].kind,
+                         stream[expected_next].body));
     if (expected_next == early_hit) early_hit_left = 1'b1;
     expected_next++;
   endtask
@@ -244,8 +240,8 @@ module nbk_matcher_stale_tb;
     // Held records stay in the buffer until their release
     if (cycle == EARLY_RELEASE_CYCLE) released = early_hit + 1;
     if (cycle >= RELEASE_CYCLE) released = stream.size();
-    rec_valid    = next_read < released;
-    rec_data     = rec_valid ? stream[next_read].data : '0;
+    rec_valid = next_read < released;
+    rec_data  = rec_valid ? stream[next_read].data : '0;
 
     oldest_valid = 1'b0;
     for (int i = next_read; i < stream.size(); i++) begin
@@ -327,8 +323,8 @@ module nbk_matcher_stale_tb;
       `NBK_CHECK_EQ(accepted_pulses, 1, $sformatf("%s: accepted pulses", name));
       `NBK_CHECK_EQ(summaries, 1, $sformatf("%s: summaries", name));
     end
-    $display("%s: %0d records, %0d stale pulses, %0d summaries", name, stream.size(), stale_pulses,
-             summaries);
+    $display("%s: %0d records, %0d stale pulses, %0d summaries", name, stream.size(),
+             stale_pulses, summaries);
   endtask
 
   initial begin

@@ -54,16 +54,16 @@ module nbk_review_matcher_tb;
   nbk_matcher u_matcher (.*);
 
   // Hits of the test, in stamp order
-  logic [31:0] hit_stamp              [HITS];
-  logic [ 5:0] hit_channel            [HITS];
-  logic [ 7:0] hit_code               [HITS];
-  bit          hit_released           [HITS];
-  bit          hit_tagged             [HITS];
-  int          hit_seen               [HITS];
+  logic [31:0] hit_stamp[HITS];
+  logic [ 5:0] hit_channel[HITS];
+  logic [ 7:0] hit_code[HITS];
+  bit          hit_released[HITS];
+  bit          hit_tagged[HITS];
+  int          hit_seen[HITS];
 
   // Records released by the merge model and waiting in the buffer model
-  logic [63:0] buffer_queue           [   $];
-  logic [31:0] buffer_stamp           [   $];
+  logic [63:0] buffer_queue[$];
+  logic [31:0] buffer_stamp[$];
 
   logic [31:0] trigger_time;
   logic [ 6:0] trigger_id;
@@ -82,10 +82,10 @@ module nbk_review_matcher_tb;
 
   function automatic logic [63:0] hit_record(int index);
     logic [63:0] record = '0;
-    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO]       = NBK_REC_HIT;
-    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]     = hit_stamp[index];
+    record[NBK_REC_KIND_HI:NBK_REC_KIND_LO] = NBK_REC_HIT;
+    record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = hit_stamp[index];
     record[NBK_REC_CHANNEL_HI:NBK_REC_CHANNEL_LO] = hit_channel[index];
-    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO]       = hit_code[index];
+    record[NBK_REC_CODE_HI:NBK_REC_CODE_LO] = hit_code[index];
     return record;
   endfunction
 
@@ -98,7 +98,7 @@ module nbk_review_matcher_tb;
     logic [31:0] next_low;
 
     if (rst) begin
-      now         <= start_time;
+      now <= start_time;
       s_rec_valid <= 1'b0;
       m_evt_ready <= 1'b0;
     end else begin
@@ -121,28 +121,25 @@ module nbk_review_matcher_tb;
         end
       end
       for (int index = HITS - 1; index >= 0; index--) begin
-        if (!hit_released[index] && !older(
-                next_now, hit_stamp[index]
-            ) && older(
-                hit_stamp[index], next_low
-            ))
+        if (!hit_released[index] && !older(next_now, hit_stamp[index]) &&
+            older(hit_stamp[index], next_low))
           next_low = hit_stamp[index];
       end
 
-      now          <= next_now;
-      low_water    <= next_low;
-      s_rec_valid  <= buffer_queue.size() > 0;
-      s_rec_data   <= buffer_queue.size() > 0 ? buffer_queue[0] : '0;
+      now <= next_now;
+      low_water <= next_low;
+      s_rec_valid <= buffer_queue.size() > 0;
+      s_rec_data <= buffer_queue.size() > 0 ? buffer_queue[0] : '0;
       oldest_valid <= buffer_queue.size() > 0;
       oldest_stamp <= buffer_queue.size() > 0 ? buffer_stamp[0] : '0;
-      m_evt_ready  <= !stop_events && ($urandom_range(0, 3) != 0);
+      m_evt_ready <= !stop_events && ($urandom_range(0, 3) != 0);
     end
   end
 
   task automatic check_event();
-    logic [ 5:0] channel;
+    logic [5:0] channel;
     logic [23:0] stamp;
-    int          index = -1;
+    int index = -1;
 
     if (m_evt_kind == NBK_KIND_CTRL) begin
       `NBK_CHECK_EQ(m_evt_body[NBK_PKT_SUB_HI-BODY:NBK_PKT_SUB_LO-BODY], NBK_SUB_SUMMARY,
@@ -162,7 +159,7 @@ module nbk_review_matcher_tb;
     end
 
     channel = m_evt_body[NBK_HIT_CHANNEL_HI-BODY:NBK_HIT_CHANNEL_LO-BODY];
-    stamp   = m_evt_body[NBK_HIT_STAMP_HI-BODY:NBK_HIT_STAMP_LO-BODY];
+    stamp = m_evt_body[NBK_HIT_STAMP_HI-BODY:NBK_HIT_STAMP_LO-BODY];
     for (int hit = 0; hit < HITS; hit++) if (hit_channel[hit] == channel) index = hit;
     if (index < 0) begin
       `NBK_ERROR($sformatf("hit event from unknown channel %0d", channel));
@@ -170,24 +167,21 @@ module nbk_review_matcher_tb;
     end
     hit_seen[index]++;
     `NBK_CHECK_EQ(stamp, hit_stamp[index][23:0], $sformatf("stamp of channel %0d", channel));
-    `NBK_CHECK_EQ(m_evt_body[NBK_HIT_CODE_HI-BODY:NBK_HIT_CODE_LO-BODY], hit_code[index], $sformatf(
-                  "code of channel %0d", channel));
-    `NBK_CHECK_EQ(m_evt_body[NBK_HIT_SAMPLE_HI-BODY:NBK_HIT_SAMPLE_LO-BODY], 2'd0, $sformatf(
-                  "sample index of channel %0d", channel));
+    `NBK_CHECK_EQ(m_evt_body[NBK_HIT_CODE_HI-BODY:NBK_HIT_CODE_LO-BODY], hit_code[index],
+                  $sformatf("code of channel %0d", channel));
+    `NBK_CHECK_EQ(m_evt_body[NBK_HIT_SAMPLE_HI-BODY:NBK_HIT_SAMPLE_LO-BODY], 2'd0,
+                  $sformatf("sample index of channel %0d", channel));
     if (hit_tagged[index]) begin
-      `NBK_CHECK_EQ(
-          m_evt_kind, NBK_KIND_TAG, $sformatf(
-          "kind of in-window hit, stamp T offset %0d", $signed(hit_stamp[index] - trigger_time)));
+      `NBK_CHECK_EQ(m_evt_kind, NBK_KIND_TAG,
+                    $sformatf("kind of in-window hit, stamp T offset %0d", $signed(hit_stamp[index] - trigger_time)));
       `NBK_CHECK_EQ(m_evt_body[NBK_HIT_MULTI-BODY], 1'b0, "multi-match flag of a tagged hit");
       `NBK_CHECK_EQ(m_evt_body[NBK_HIT_TRIG_HI-BODY:NBK_HIT_TRIG_LO-BODY],
                     trigger_id[NBK_HIT_TRIG_HI-NBK_HIT_TRIG_LO:0], "trigger ID of a tagged hit");
       tagged_seen++;
       last_tagged_index = event_index;
     end else begin
-      `NBK_CHECK_EQ(
-          m_evt_kind, NBK_KIND_HIT, $sformatf(
-          "kind of out-of-window hit, stamp T offset %0d", $signed(hit_stamp[index] - trigger_time)
-          ));
+      `NBK_CHECK_EQ(m_evt_kind, NBK_KIND_HIT,
+                    $sformatf("kind of out-of-window hit, stamp T offset %0d", $signed(hit_stamp[index] - trigger_time)));
       `NBK_CHECK_EQ(m_evt_body[NBK_HIT_MULTI-BODY:NBK_HIT_TRIG_LO-BODY], 4'd0,
                     "bits 11:8 of an untagged hit");
       untagged_seen++;
@@ -206,10 +200,10 @@ module nbk_review_matcher_tb;
     void'($urandom(nbk_tb_pkg::tb_seed()));
 
     // Window edges and both sides of each, then two far outside
-    offsets      = '{-200, -65, -64, -10, 0, 30, 64, 65, 300, 900};
-    start_time   = 32'($urandom);
+    offsets = '{-200, -65, -64, -10, 0, 30, 64, 65, 300, 900};
+    start_time = 32'($urandom);
     trigger_time = start_time + 32'd2000;
-    trigger_id   = 7'd8;
+    trigger_id = 7'd8;
     for (int hit = 0; hit < HITS; hit++) begin
       hit_stamp[hit] = trigger_time + 32'(offsets[hit]);
       hit_channel[hit] = 6'(3 * hit + 1);
@@ -217,7 +211,7 @@ module nbk_review_matcher_tb;
       hit_released[hit] = 1'b0;
       hit_seen[hit] = 0;
       hit_tagged[hit] = !older(hit_stamp[hit], trigger_time - 32'(pre)) &&
-          !older(trigger_time + 32'(post), hit_stamp[hit]);
+                        !older(trigger_time + 32'(post), hit_stamp[hit]);
     end
 
     repeat (8) @(negedge clk);
@@ -227,9 +221,9 @@ module nbk_review_matcher_tb;
     wait (now == trigger_time + 32'd300);
     @(negedge clk);
     s_trig_valid = 1'b1;
-    s_trig_id    = trigger_id;
-    s_trig_time  = trigger_time;
-    s_trig_age   = 16'(now - trigger_time);
+    s_trig_id = trigger_id;
+    s_trig_time = trigger_time;
+    s_trig_age = 16'(now - trigger_time);
     @(negedge clk);
     s_trig_valid = 1'b0;
 
@@ -243,10 +237,10 @@ module nbk_review_matcher_tb;
     `NBK_CHECK_EQ(tagged_seen, count_tagged(), "tagged hits");
     `NBK_CHECK_EQ(untagged_seen, HITS - count_tagged(), "untagged hits");
     for (int hit = 0; hit < HITS; hit++)
-    `NBK_CHECK_EQ(hit_seen[hit], 1, $sformatf("events for the hit at T offset %0d", offsets[hit]));
+      `NBK_CHECK_EQ(hit_seen[hit], 1, $sformatf("events for the hit at T offset %0d", offsets[hit]));
     `NBK_CHECK(summary_index > last_tagged_index, "summary after every hit it counts");
-    $display("combined readout: %0d tagged, %0d untagged, %0d summary", tagged_seen, untagged_seen,
-             summary_count);
+    $display("combined readout: %0d tagged, %0d untagged, %0d summary",
+             tagged_seen, untagged_seen, summary_count);
     `NBK_FINISH;
   end
 

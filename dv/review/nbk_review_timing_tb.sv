@@ -97,16 +97,16 @@ module nbk_review_timing_tb;
   nbk_timing u_timing (.*);
 
   // Link state of the modelled port: real delay each way and both drift counters
-  int                 delay_out;
-  int                 delay_in;
-  logic signed [ 7:0] own_drift;
-  logic signed [ 7:0] far_drift;
+  int delay_out;
+  int delay_in;
+  logic signed [7:0] own_drift;
+  logic signed [7:0] far_drift;
 
   // Delay the timing unit should hold after the last probe, from the spec equations
-  logic        [15:0] expected_delay;
-  logic               expected_asym;
-  int unsigned        seed;
-  logic        [ 6:0] sync_sequence;
+  logic [15:0] expected_delay;
+  logic expected_asym;
+  int unsigned seed;
+  logic [6:0] sync_sequence;
 
   task automatic cycle(int count = 1);
     repeat (count) @(negedge clk);
@@ -120,19 +120,19 @@ module nbk_review_timing_tb;
   endtask
 
   task automatic set_own_drift(logic signed [7:0] value);
-    own_drift             = value;
+    own_drift = value;
     port_drift[8*PORT+:8] = value;
   endtask
 
   task automatic report_group(logic [2:0] kind, logic [15:0] value, logic [6:0] id,
                               logic [15:0] arrival);
     while (res_time != 16'(arrival + FIELD_LATENCY)) cycle();
-    kg_valid[PORT]          = 1'b1;
-    kg_type[3*PORT+:3]      = kind;
-    kg_value[16*PORT+:16]   = value;
-    kg_id[7*PORT+:7]        = id;
+    kg_valid[PORT] = 1'b1;
+    kg_type[3*PORT+:3] = kind;
+    kg_value[16*PORT+:16] = value;
+    kg_id[7*PORT+:7] = id;
     kg_arrival[16*PORT+:16] = arrival;
-    kg_drift[8*PORT+:8]     = own_drift;
+    kg_drift[8*PORT+:8] = own_drift;
     cycle();
     kg_valid[PORT] = 1'b0;
   endtask
@@ -157,9 +157,9 @@ module nbk_review_timing_tb;
       cycle();
     end
     cycle($urandom_range(0, NBK_CLOCKS_PER_CHAR - 1));
-    commit                         = res_time;
-    m_probe_ready[PORT]            = 1'b1;
-    probe_commit_valid[PORT]       = 1'b1;
+    commit = res_time;
+    m_probe_ready[PORT] = 1'b1;
+    probe_commit_valid[PORT] = 1'b1;
     probe_commit_time[16*PORT+:16] = commit;
     cycle();
     m_probe_ready[PORT] = 1'b0;
@@ -169,9 +169,9 @@ module nbk_review_timing_tb;
     arrival = commit + 16'(delay_out) + turnaround + 16'(delay_in);
     report_group(NBK_KGROUP_PROBE_REPLY, turnaround, far_drift[6:0], arrival);
 
-    sum            = arrival - commit - turnaround - 16'(signed'(far_drift[6:0])) - 16'(own_drift);
+    sum = arrival - commit - turnaround - 16'(signed'(far_drift[6:0])) - 16'(own_drift);
     expected_delay = 16'($signed(sum) >>> 1);
-    expected_asym  = sum[0];
+    expected_asym = sum[0];
     cycle(10);
     seen = port_delay[18*PORT+:18];
     `NBK_CHECK(seen[17], $sformatf("%s: DELAY.valid after the reply", label));
@@ -185,13 +185,13 @@ module nbk_review_timing_tb;
     logic [15:0] arrival;
     logic [15:0] model_age;
     logic [31:0] expected;
-    int          wait_cycles;
+    int wait_cycles;
 
     model_age = expected_delay + 16'(own_drift);
-    `NBK_CHECK_EQ(model_age, 16'(delay_in), $sformatf(
-                  "%s: test model, effective delay against the real one", label));
+    `NBK_CHECK_EQ(model_age, 16'(delay_in),
+                  $sformatf("%s: test model, effective delay against the real one", label));
 
-    arrival       = res_time + 16'(3);
+    arrival = res_time + 16'(3);
     sync_sequence = sync_sequence + 7'd1;
     report_group(NBK_KGROUP_SYNC, 16'd0, sync_sequence, arrival);
     for (wait_cycles = 0; !sync_load && wait_cycles < 20; wait_cycles++) cycle();
@@ -199,8 +199,8 @@ module nbk_review_timing_tb;
     cycle(2);
     repeat (4) begin
       expected = 32'(delay_in) + 32'(16'(res_time - arrival));
-      `NBK_CHECK_EQ(now, expected, $sformatf(
-                    "%s: tile time after the sync (real delay %0d)", label, delay_in));
+      `NBK_CHECK_EQ(now, expected, $sformatf("%s: tile time after the sync (real delay %0d)",
+                                             label, delay_in));
       cycle();
     end
   endtask
@@ -208,10 +208,10 @@ module nbk_review_timing_tb;
   task automatic start_link(string label);
     reset_unit();
     delay_out = LINK_DELAY;
-    delay_in  = LINK_DELAY;
+    delay_in = LINK_DELAY;
     set_own_drift(8'sd0);
-    far_drift           = 8'sd0;
-    port_up[PORT]       = 1'b1;
+    far_drift = 8'sd0;
+    port_up[PORT] = 1'b1;
     failover_mask[PORT] = 1'b1;
     cycle(20);
     probe({label, ", first probe"});
@@ -243,7 +243,7 @@ module nbk_review_timing_tb;
   task automatic case_both_later();
     start_link("both pickers later");
     delay_out = LINK_DELAY + 1;
-    delay_in  = LINK_DELAY + 1;
+    delay_in = LINK_DELAY + 1;
     far_drift = 8'sd1;
     set_own_drift(8'sd1);
     cycle(100);
@@ -258,8 +258,8 @@ module nbk_review_timing_tb;
     case_own_later();
     case_far_earlier();
     case_both_later();
-    $display("probe after a picker move: %0d checks, %0d errors", nbk_tb_pkg::check_count,
-             nbk_tb_pkg::error_count);
+    $display("probe after a picker move: %0d checks, %0d errors",
+             nbk_tb_pkg::check_count, nbk_tb_pkg::error_count);
     `NBK_FINISH;
   end
 

@@ -78,7 +78,7 @@ module nbk_router_rx_model #(
         item.packet = make_data(PORT, seq, 7'($urandom_range(125, 0)), hop);
       end
       seq++;
-      item.bad_crc  = $urandom_range(99, 0) < bad_crc_percent;
+      item.bad_crc = $urandom_range(99, 0) < bad_crc_percent;
       item.abort    = !item.bad_crc && $urandom_range(99, 0) < abort_percent;
       item.lost_sop = !item.bad_crc && !item.abort && $urandom_range(99, 0) < sop_lost_percent;
       queue.push_back(item);
@@ -159,9 +159,7 @@ module nbk_router_rx_model #(
     @(posedge clk);
     sop_lost <= 0;
     sent++;
-    repeat (length + NBK_CLOCKS_PER_CHAR * (1 + $urandom_range(
-        gap_max, 0
-    ))) begin
+    repeat (length + NBK_CLOCKS_PER_CHAR * (1 + $urandom_range(gap_max, 0))) begin
       @(posedge clk);
       if (port_rst) return;
     end

@@ -291,14 +291,14 @@ module nbk_router_scoreboard (
     router_built[next].push_back(make_failover_report(chip_id, 2'(next), 16'(unreported_failovers)
                                  ));
     unreported_failovers = 0;
-    up_old               = up;
-    old_open             = 1;
-    old_left             = old_allow;
-    up                   = next;
-    hold_model           = 1;
-    hold_blocked         = 1;
-    hold_by_failover     = 1;
-    route_changed_at     = cycle;
+    up_old           = up;
+    old_open         = 1;
+    old_left         = old_allow;
+    up               = next;
+    hold_model       = 1;
+    hold_blocked     = 1;
+    hold_by_failover = 1;
+    route_changed_at = cycle;
   endfunction
 
   function automatic void link_reset(int p);
@@ -681,8 +681,7 @@ module nbk_router_scoreboard (
     int last;
     if (!recording(p)) return;
     losses[p]++;
-    if (verbose)
-      $display("%0t: port %0d loses a packet, class %0d, own slot %0d", $time, p, cause, own);
+    if (verbose) $display("%0t: port %0d loses a packet, class %0d, own slot %0d", $time, p, cause, own);
     last = expected[p][DEST_UP].size() - 1;
 
     // Losses of one cycle have no order, so a marker that starts with two of
@@ -692,11 +691,10 @@ module nbk_router_scoreboard (
     if (last >= 0 && expected[p][DEST_UP][last].marker && !expected[p][DEST_UP][last].may_lose &&
         !marker_read_now[p]) begin
       logic [63:0] data;
-      data                                    = expected[p][DEST_UP][last].packet.data;
+      data = expected[p][DEST_UP][last].packet.data;
       data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO] = 16'(saturate(marker_count(data) + 1));
-      if (expected[p][DEST_UP][last].written == cycle && !pending_now[p] && marker_class(
-              data
-          ) != int'(cause))
+      if (expected[p][DEST_UP][last].written == cycle && !pending_now[p] &&
+          marker_class(data) != int'(cause))
         expected[p][DEST_UP][last].class_free = 1;
       expected[p][DEST_UP][last].packet.data = seal(NBK_KIND_CTRL, data);
       return;
@@ -705,9 +703,8 @@ module nbk_router_scoreboard (
     // Own slot: one marker, with what is pending ahead of it
     if (own) begin
       if (pending_on[p]) begin
-        write_marker(
-            p, pending_class[p], saturate(pending_count[p] + 1),
-            pending_class_free[p] || (pending_since[p] == cycle && pending_class[p] != cause));
+        write_marker(p, pending_class[p], saturate(pending_count[p] + 1),
+                     pending_class_free[p] || (pending_since[p] == cycle && pending_class[p] != cause));
         pending_on[p] = 0;
       end else begin
         write_marker(p, cause, 1, 0);
@@ -824,9 +821,8 @@ module nbk_router_scoreboard (
         last               = expected[p][DEST_UP].size() - 1;
         if (last < 0 || !expected[p][DEST_UP][last].marker) continue;
         for (int q = 0; q < 4; q++)
-        if (m_tx_valid[q] && m_tx_ready[q] && entry_match(
-                expected[p][DEST_UP][last], {m_tx_kind[2*q+:2], m_tx_data[64*q+:64]}
-            ))
+        if (m_tx_valid[q] && m_tx_ready[q] &&
+            entry_match(expected[p][DEST_UP][last], {m_tx_kind[2*q+:2], m_tx_data[64*q+:64]}))
           marker_read_now[p] = 1;
       end
 
@@ -853,7 +849,8 @@ module nbk_router_scoreboard (
           pending_on[p]  = 0;
           pending_now[p] = 1;
         end
-        if (rx_locked_last[p] && !rx_locked[p] && !port_rst_last[p]) loss(p, NBK_ERR_LOCK_LOST, 0);
+        if (rx_locked_last[p] && !rx_locked[p] && !port_rst_last[p])
+          loss(p, NBK_ERR_LOCK_LOST, 0);
         if (rx_pkt_abort[p]) begin
           bit own;
           own         = reserved[p] == 1;
@@ -866,8 +863,8 @@ module nbk_router_scoreboard (
         if (rx_sop_lost[p]) loss(p, NBK_ERR_CODE, 0);
         if (rx_sop_valid[p]) start_of_packet(p);
       end
-      port_rst_last  <= port_rst;
-      rx_locked_last <= rx_locked;
+      port_rst_last    <= port_rst;
+      rx_locked_last   <= rx_locked;
       level_start_last = level_start;
 
       if (s_local_valid && s_local_ready) local_taken();

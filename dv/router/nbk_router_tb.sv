@@ -1264,8 +1264,8 @@ module nbk_router_tb;
       `NBK_CHECK_EQ(reply[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO], NBK_SUB_REPLY,
                     "release reply after the waiting hit");
       for (int i = 2; i < 4; i++)
-      `NBK_CHECK_EQ(after[i], {later[i].kind, later[i].data}, $sformatf(
-                    "later hit %0d in order", i));
+        `NBK_CHECK_EQ(after[i], {later[i].kind, later[i].data}, $sformatf(
+                      "later hit %0d in order", i));
     end
     u_scoreboard.final_checks();
   endtask
@@ -1331,12 +1331,13 @@ module nbk_router_tb;
       if (is_marker(packet[65:64], packet[63:0])) begin
         if (int'(packet[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO]) == p)
           text = {
-            text, $sformatf(" M%0d:%0d", marker_class(packet[63:0]), marker_count(packet[63:0]))
+            text,
+            $sformatf(" M%0d:%0d", marker_class(packet[63:0]), marker_count(packet[63:0]))
           };
-      end else if (!is_router_built(
-              packet[65:64], packet[63:0]
-          ) && !(packet[65:64] == NBK_KIND_CTRL && packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] ==
-                 NBK_SUB_REPLY) && int'(packet[TAG_SRC_HI:TAG_SRC_LO]) == p) begin
+      end else if (!is_router_built(packet[65:64], packet[63:0]) &&
+                   !(packet[65:64] == NBK_KIND_CTRL &&
+                     packet[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_REPLY) &&
+                   int'(packet[TAG_SRC_HI:TAG_SRC_LO]) == p) begin
         text = {text, $sformatf(" D%0d", packet[TAG_SEQ_HI:TAG_SEQ_LO])};
       end
     end
@@ -1370,8 +1371,8 @@ module nbk_router_tb;
     string seen;
     wait_sent();
     seen = port_stream(p, from);
-    `NBK_CHECK(seen == want, $sformatf(
-               "%s: port %0d upstream stream is '%s', expected '%s'", what, p, seen, want));
+    `NBK_CHECK(seen == want, $sformatf("%s: port %0d upstream stream is '%s', expected '%s'", what,
+               p, seen, want));
   endtask
 
   function automatic string data_run(int first, int last);
@@ -1397,13 +1398,12 @@ module nbk_router_tb;
     check_stream(2, from, " D0 M4:1 D2", "one bad CRC");
     found = 0;
     for (int i = from; i < u_tx0.commit_packet.size(); i++)
-      if (is_marker(u_tx0.commit_packet[i][65:64], u_tx0.commit_packet[i][63:0])) begin
-        marker = u_tx0.commit_packet[i];
-        found  = 1;
-      end
+    if (is_marker(u_tx0.commit_packet[i][65:64], u_tx0.commit_packet[i][63:0])) begin
+      marker = u_tx0.commit_packet[i];
+      found  = 1;
+    end
     `NBK_CHECK(found, "marker of the example sent upstream");
-    if (found)
-      `NBK_CHECK_EQ(marker, {NBK_KIND_CTRL, 64'h009A810000C00077}, "marker of the example");
+    if (found) `NBK_CHECK_EQ(marker, {NBK_KIND_CTRL, 64'h009A810000C00077}, "marker of the example");
 
     // The next packet is lost too before the marker is read
     u_tx0.credits = 0;
@@ -1502,9 +1502,8 @@ module nbk_router_tb;
         u_tx0.credits = -1;
         cycles(NBK_CLOCKS_PER_PACKET);
         send_packet(2);
-        want = {
-          data_run(0, NBK_DATA_FIFO_PACKETS), $sformatf(" M10:1 D%0d", NBK_DATA_FIFO_PACKETS + 2)
-        };
+        want = {data_run(0, NBK_DATA_FIFO_PACKETS), $sformatf(
+                " M10:1 D%0d", NBK_DATA_FIFO_PACKETS + 2)};
       end
       "sop_lost": begin
         send_packet(2, 0, 0, 5'd1, 1);
@@ -1799,7 +1798,8 @@ module nbk_router_tb;
       pick = $urandom_range(99, 0);
       hop  = 5'($urandom_range(5, 0));
       if (pick < 40) rx_push(0, make_tagged_command(chip, hop, SRC_CMD, i));
-      else if (pick < 60) rx_push(0, make_tagged_command(NBK_CHIP_ID_BROADCAST, hop, SRC_CMD, i));
+      else if (pick < 60)
+        rx_push(0, make_tagged_command(NBK_CHIP_ID_BROADCAST, hop, SRC_CMD, i));
       else rx_push(0, make_tagged_command(7'($urandom_range(125, 0)), hop, SRC_CMD, i));
       if (i == 150) soft_reset(1);
     end

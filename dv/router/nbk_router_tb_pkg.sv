@@ -180,9 +180,7 @@ package nbk_router_tb_pkg;
   function automatic string describe_marker(logic [63:0] data);
     return $sformatf(
         "marker chip %0d class %0d source %0d count %0d (%016h)",
-        chip_of(
-            data
-        ),
+        chip_of(data),
         data[NBK_ERR_CLASS_HI:NBK_ERR_CLASS_LO],
         data[NBK_ERR_SOURCE_HI:NBK_ERR_SOURCE_LO],
         data[NBK_ERR_COUNT_HI:NBK_ERR_COUNT_LO],

@@ -62,10 +62,9 @@ module nbk_router_tx_model (
     // more losses while it waits, so only its count and CRC may grow.
     if (last_valid && !last_ready && !rst && !port_rst && !withdraw_ok) begin
       if (valid && is_marker(last_packet[65:64], last_packet[63:0]) && is_marker(kind, data)) begin
-        `NBK_CHECK(
-            data[63:39] === last_packet[63:39] && data[22:8] === last_packet[22:8] && marker_count(
-            data) >= marker_count(last_packet[63:0]),
-            "offered loss marker changed other than by its count");
+        `NBK_CHECK(data[63:39] === last_packet[63:39] && data[22:8] === last_packet[22:8] &&
+                   marker_count(data) >= marker_count(last_packet[63:0]),
+                   "offered loss marker changed other than by its count");
       end else begin
         `NBK_CHECK((valid && ({kind, data} === last_packet)),
                    "m_tx packet withdrawn or changed before it was taken");

@@ -741,14 +741,8 @@ module nbk_router_design_tb;
   // its place between the packets before and after the losses.
   function automatic logic [63:0] make_marker(input logic [3:0] class_value, input int port,
                                               input int count);
-    return make_packet(
-        NBK_KIND_CTRL,
-        5'd0,
-        chip_id,
-        {
-          NBK_SUB_ERROR, class_value, 6'(port), 16'(count), 1'b1, 14'd0
-        }
-    );
+    return make_packet(NBK_KIND_CTRL, 5'd0, chip_id, {
+                       NBK_SUB_ERROR, class_value, 6'(port), 16'(count), 1'b1, 14'd0});
   endfunction
 
   function automatic logic [63:0] hit_of(input int port, input int index);
@@ -890,10 +884,10 @@ module nbk_router_design_tb;
     send_hit(1, 3, 0);
     cycles(2);
     `NBK_CHECK_EQ(fifo_level[4+:4], 4'd1, "marker alone in the FIFO");
-    m_tx_ready[0]  = 1'b1;
+    m_tx_ready[0]   = 1'b1;
     rx_sop_lost[1] = 1'b1;
     cycles(1);
-    m_tx_ready[0]  = 1'b0;
+    m_tx_ready[0]   = 1'b0;
     rx_sop_lost[1] = 1'b0;
     `NBK_CHECK_EQ(tx_seen[0].size(), 1, "marker read in the cycle of the loss");
     cycles(2);
@@ -1065,7 +1059,7 @@ module nbk_router_design_tb;
   endtask
 
   task automatic test_marker_off();
-    mode_delta    = 1'b0;
+    mode_delta = 1'b0;
     m_tx_ready[0] = 1'b0;
     send_hit(1, 0, 0);
     rx_sop(1);
@@ -1074,7 +1068,7 @@ module nbk_router_design_tb;
     pulse_sop_lost(1);
     hop_limit = 5'd0;
     send_hit(1, 1);
-    hop_limit    = 5'd31;
+    hop_limit = 5'd31;
     rx_locked[1] = 1'b0;
     cycles(3);
     rx_locked[1] = 1'b1;
@@ -1102,7 +1096,7 @@ module nbk_router_design_tb;
     expect_quiet("pending discarded");
 
     // A marker already stored still leaves
-    mode_delta    = 1'b1;
+    mode_delta = 1'b1;
     m_tx_ready[0] = 1'b0;
     send_hit(1, 30, 0);
     mode_delta = 1'b0;
@@ -1200,9 +1194,9 @@ module nbk_router_design_tb;
   endtask
 
   task automatic test_marker_random();
-    int marker_sum  [4];
-    int hits_out    [4];
-    int next_hit    [4];
+    int marker_sum[4];
+    int hits_out  [4];
+    int next_hit  [4];
     bit running = 1;
     fork
       while (running) begin
@@ -1224,15 +1218,14 @@ module nbk_router_design_tb;
 
     while (tx_seen[0].size() != 0) begin
       packet_t seen = tx_seen[0].pop_front();
-      int      port = int'(seen.data[44:39]);
+      int port = int'(seen.data[44:39]);
       if (seen.kind == NBK_KIND_CTRL && seen.data[51:49] == NBK_SUB_ERROR && seen.data[22]) begin
         `NBK_CHECK(port >= 1 && port <= 3, $sformatf("marker source %0d", port));
         `NBK_CHECK_EQ(seen.data, make_marker(seen.data[48:45], port, int'(seen.data[38:23])),
                       "marker layout and CRC");
-        `NBK_CHECK(
-            seen.data[48:45] inside {NBK_ERR_PACKET_CRC, NBK_ERR_PACKET_ABORT,
+        `NBK_CHECK(seen.data[48:45] inside {NBK_ERR_PACKET_CRC, NBK_ERR_PACKET_ABORT,
                    NBK_ERR_HOP_KILL, NBK_ERR_FIFO_OVERFLOW, NBK_ERR_CODE, NBK_ERR_LOCK_LOST},
-            "marker class");
+                   "marker class");
         if (port >= 1 && port <= 3) marker_sum[port] += int'(seen.data[38:23]);
       end else begin
         int index;
@@ -1242,8 +1235,8 @@ module nbk_router_design_tb;
         if (port >= 1 && port <= 3) begin
           `NBK_CHECK_EQ(seen.data, with_hop(NBK_KIND_HIT, hit_of(port, index), 5'd1),
                         "forwarded hit");
-          `NBK_CHECK(index >= next_hit[port], $sformatf(
-                     "hit %0d of port %0d out of order", index, port));
+          `NBK_CHECK(index >= next_hit[port], $sformatf("hit %0d of port %0d out of order",
+                                                         index, port));
           next_hit[port] = index + 1;
           hits_out[port]++;
         end
@@ -1265,17 +1258,17 @@ module nbk_router_design_tb;
   task automatic run_marker_test(input string name);
     marker_setup();
     case (name)
-      "marker_crc":      test_marker_crc();
-      "marker_abort":    test_marker_abort();
+      "marker_crc": test_marker_crc();
+      "marker_abort": test_marker_abort();
       "marker_hop_kill": test_marker_hop_kill();
       "marker_coalesce": test_marker_coalesce();
-      "marker_full":     test_marker_full();
+      "marker_full": test_marker_full();
       "marker_sop_lost": test_marker_sop_lost();
-      "marker_lock":     test_marker_lock();
-      "marker_reset":    test_marker_reset();
-      "marker_off":      test_marker_off();
-      "marker_random":   test_marker_random();
-      default:           `NBK_ERROR($sformatf("unknown test %s", name));
+      "marker_lock": test_marker_lock();
+      "marker_reset": test_marker_reset();
+      "marker_off": test_marker_off();
+      "marker_random": test_marker_random();
+      default: `NBK_ERROR($sformatf("unknown test %s", name));
     endcase
   endtask
 

@@ -170,8 +170,8 @@ module nbk_router_link_tb;
   end
 
   // Packets started on each line, and packets whose last character left
-  packet_t started    [4] [$];
-  int      sent_count [4];
+  packet_t started[4][$];
+  int      sent_count[4];
   int      xoff_cycles[4];
   always @(posedge clk) begin
     if (!rst) begin
@@ -197,7 +197,7 @@ module nbk_router_link_tb;
       local_valid = 1'b0;
       if (!rst && local_ready && local_queue.size() != 0) begin
         {local_data, local_kind} = local_queue[0];
-        local_valid              = 1'b1;
+        local_valid = 1'b1;
       end
     end
   end
@@ -286,8 +286,8 @@ module nbk_router_link_tb;
   endtask
 
   function automatic packet_t forwarded(input packet_t packet);
-    return
-        make_packet(packet.kind, packet.data[63:59] + 5'd1, packet.data[58:52], packet.data[51:8]);
+    return make_packet(packet.kind, packet.data[63:59] + 5'd1, packet.data[58:52],
+                       packet.data[51:8]);
   endfunction
 
   // Packets of one kind of source in the order they started on a port
@@ -307,8 +307,8 @@ module nbk_router_link_tb;
   endtask
 
   task automatic expect_line(input int port, input packet_t packets[$], input string what);
-    `NBK_CHECK_EQ(started[port].size(), packets.size(), $sformatf(
-                  "%s: packets started on port %0d", what, port));
+    `NBK_CHECK_EQ(started[port].size(), packets.size(), $sformatf("%s: packets started on port %0d",
+                                                                  what, port));
     foreach (packets[index]) begin
       if (index < started[port].size())
         `NBK_CHECK_EQ(started[port][index], packets[index], $sformatf(
@@ -326,7 +326,7 @@ module nbk_router_link_tb;
     packet_t later = make_hit(5'd0, CHIP, 16'h0102);
     packet_t child_first = make_hit(5'd2, 7'd40, 16'h0201);
     packet_t child_later = make_hit(5'd2, 7'd40, 16'h0202);
-    packet_t expected                                      [$];
+    packet_t expected[$];
 
     reset_dut();
     write_route(4'b0011, 1'b0);
@@ -368,7 +368,7 @@ module nbk_router_link_tb;
   task automatic test_group_failover();
     packet_t waiting = make_hit(5'd0, CHIP, 16'h0301);
     packet_t later = make_hit(5'd0, CHIP, 16'h0302);
-    packet_t expected                                 [$];
+    packet_t expected[$];
 
     reset_dut();
     write_route(4'b0011, 1'b0);
@@ -401,7 +401,7 @@ module nbk_router_link_tb;
     reset_dut();
     write_route(4'b0111, 1'b0);
     cycles(4);
-    far_xoff  = 4'b0111;
+    far_xoff = 4'b0111;
 
     rx_locked = 4'b1110;  // 0 to 1
     cycles(10);
@@ -424,8 +424,7 @@ module nbk_router_link_tb;
     cycles(2000);
     expect_line(0, '{make_flush(2'd0, 2'd2)}, "marker of the port left twice");
     expect_line(1, '{make_flush(2'd1, 2'd2)}, "marker of port 1");
-    expect_line(2, '{make_flush(2'd2, 2'd0), make_report(2'd2, 16'd4)},
-                "marker and report on port 2");
+    expect_line(2, '{make_flush(2'd2, 2'd0), make_report(2'd2, 16'd4)}, "marker and report on port 2");
     expect_line(3, '{}, "port outside the mask");
     `NBK_CHECK_EQ(hold_active, 1'b1, "hold until the release");
 

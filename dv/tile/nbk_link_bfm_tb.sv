@@ -23,39 +23,13 @@ module nbk_link_bfm_tb;
     end
   end
 
-  nbk_ctl_bfm #(
-      .NAME("a"),
-      .TX_OFFSET(0)
-  ) u_a (
-      .clk    (clk),
-      .link_rx(a_rx),
-      .link_tx(a_tx)
-  );
-  nbk_ctl_bfm #(
-      .NAME("b"),
-      .TX_OFFSET(17)
-  ) u_b (
-      .clk    (clk),
-      .link_rx(b_rx),
-      .link_tx(b_tx)
-  );
-  nbk_link_line #(
-      .LINE(LINE_AB)
-  ) u_ab (
-      .clk (clk),
-      .din (a_tx),
-      .dout(b_rx)
-  );
-  nbk_link_line #(
-      .LINE(LINE_BA)
-  ) u_ba (
-      .clk (clk),
-      .din (b_tx),
-      .dout(a_rx)
-  );
+  nbk_ctl_bfm #(.NAME("a"), .TX_OFFSET(0)) u_a (.clk(clk), .link_rx(a_rx), .link_tx(a_tx));
+  nbk_ctl_bfm #(.NAME("b"), .TX_OFFSET(17)) u_b (.clk(clk), .link_rx(b_rx), .link_tx(b_tx));
+  nbk_link_line #(.LINE(LINE_AB)) u_ab (.clk(clk), .din(a_tx), .dout(b_rx));
+  nbk_link_line #(.LINE(LINE_BA)) u_ba (.clk(clk), .din(b_tx), .dout(a_rx));
 
   int unsigned seed = 1;
-  longint      timeout_cycles = 400000;
+  longint timeout_cycles = 400000;
 
   // Watchdog
   initial begin
@@ -69,35 +43,35 @@ module nbk_link_bfm_tb;
 
   // Known code words
   task automatic check_coding();
-    bit                rd;
-    logic        [9:0] code;
-    dec_result_t       r;
-    int                valid = 0;
+    bit rd;
+    logic [9:0] code;
+    dec_result_t r;
+    int valid = 0;
 
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(NBK_K_IDLE, 1, rd);
     check(code == 10'b0011111010 && rd == 1, $sformatf("K28.5 RD- gave %b", code));
     code = enc8b10b(NBK_K_IDLE, 1, rd);
     check(code == 10'b1100000101 && rd == 0, $sformatf("K28.5 RD+ gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(8'h00, 0, rd);
     check(code == 10'b1001110100, $sformatf("D0.0 RD- gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(8'hB5, 0, rd);
     check(code == 10'b1010101010 && rd == 0, $sformatf("D21.5 gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(NBK_K_SOP_HIT, 1, rd);
     check(code == 10'b0011111001, $sformatf("K28.1 RD- gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(NBK_K_XOFF, 1, rd);
     check(code == 10'b1110101000, $sformatf("K23.7 RD- gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(8'hF1, 0, rd);
     check(code == 10'b1000110111, $sformatf("D17.7 RD- gave %b", code));
-    rd   = 1;
+    rd = 1;
     code = enc8b10b(8'hF1, 0, rd);
     check(code == 10'b1000110001, $sformatf("D17.7 RD+ gave %b", code));
-    rd   = 0;
+    rd = 0;
     code = enc8b10b(8'hEB, 0, rd);
     check(code == 10'b1101001110, $sformatf("D11.7 RD- gave %b", code));
 
@@ -109,7 +83,7 @@ module nbk_link_bfm_tb;
         bit rd_dec = r0[0];
         if (k && !is_control_byte(v[7:0])) continue;
         code = enc8b10b(v[7:0], k, rd_enc);
-        r    = dec8b10b(code, rd_dec);
+        r = dec8b10b(code, rd_dec);
         check(!r.code_err && !r.disp_err && r.data == v[7:0] && r.k == k && rd_dec == rd_enc,
               $sformatf("round trip of %03h in RD%0d", v, r0));
         valid++;
@@ -123,8 +97,8 @@ module nbk_link_bfm_tb;
   task automatic set_link(int cycles, int phase);
     line_cycles[LINE_AB] = cycles;
     line_cycles[LINE_BA] = cycles;
-    line_phase[LINE_AB]  = phase;
-    line_phase[LINE_BA]  = phase;
+    line_phase[LINE_AB] = phase;
+    line_phase[LINE_BA] = phase;
   endtask
 
   task automatic wait_cycles(int n);
@@ -136,33 +110,21 @@ module nbk_link_bfm_tb;
     bit asym;
     bit ok;
     u_a.probe(delay, asym, ok);
-    check(ok && !asym && delay + u_a.drift == expect_effective, $sformatf(
-          "%s: a probed %0d + drift %0d (ok %0d asym %0d), expected %0d",
-          what,
-          delay,
-          u_a.drift,
-          ok,
-          asym,
-          expect_effective
-          ));
+    check(ok && !asym && delay + u_a.drift == expect_effective,
+          $sformatf("%s: a probed %0d + drift %0d (ok %0d asym %0d), expected %0d", what, delay,
+                    u_a.drift, ok, asym, expect_effective));
     u_b.probe(delay, asym, ok);
-    check(ok && !asym && delay + u_b.drift == expect_effective, $sformatf(
-          "%s: b probed %0d + drift %0d (ok %0d asym %0d), expected %0d",
-          what,
-          delay,
-          u_b.drift,
-          ok,
-          asym,
-          expect_effective
-          ));
+    check(ok && !asym && delay + u_b.drift == expect_effective,
+          $sformatf("%s: b probed %0d + drift %0d (ok %0d asym %0d), expected %0d", what, delay,
+                    u_b.drift, ok, asym, expect_effective));
   endtask
 
-  logic [ 1:0] sent_kind[$];
-  logic [63:0] sent_bits[$];
+  logic [1:0] sent_kind [$];
+  logic [63:0] sent_bits [$];
 
   task automatic send_random_packets(int n);
     for (int i = 0; i < n; i++) begin
-      logic [ 1:0] kind = 2'($urandom_range(0, 2));
+      logic [1:0] kind = 2'($urandom_range(0, 2));
       logic [63:0] bits = seal_packet(kind, {$urandom, $urandom});
       sent_kind.push_back(kind);
       sent_bits.push_back(bits);
@@ -184,17 +146,9 @@ module nbk_link_bfm_tb;
         fail($sformatf("%s: extra packet %s", what, packet_str(p.kind, p.bits)));
         continue;
       end
-      check(p.crc_ok && p.kind == sent_kind[0] && p.bits == sent_bits[0], $sformatf(
-            "%s: packet %0d is %s, expected %s",
-            what,
-            n,
-            packet_str(
-                p.kind, p.bits
-            ),
-            packet_str(
-                sent_kind[0], sent_bits[0]
-            )
-            ));
+      check(p.crc_ok && p.kind == sent_kind[0] && p.bits == sent_bits[0],
+            $sformatf("%s: packet %0d is %s, expected %s", what, n, packet_str(p.kind, p.bits),
+                      packet_str(sent_kind[0], sent_bits[0])));
       void'(sent_kind.pop_front());
       void'(sent_bits.pop_front());
       n++;
@@ -205,10 +159,10 @@ module nbk_link_bfm_tb;
   endtask
 
   initial begin
-    longint        commit;
-    logic   [15:0] age;
-    int            cycles;
-    int            received_before;
+    longint commit;
+    logic [15:0] age;
+    int cycles;
+    int received_before;
 
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -221,8 +175,8 @@ module nbk_link_bfm_tb;
       cycles = (draw == 0) ? 0 : $urandom_range(0, 12);
       // Step to the new delay one cycle at a time so that the pickers follow
       while (line_cycles[LINE_AB] != cycles) begin
-        set_link(line_cycles[LINE_AB] + (cycles > line_cycles[LINE_AB] ? 1 : -1), $urandom_range(
-                 0, int'(CLK_PERIOD_PS) - 1));
+        set_link(line_cycles[LINE_AB] + (cycles > line_cycles[LINE_AB] ? 1 : -1),
+                 $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
         wait_cycles(200);
       end
       set_link(cycles, $urandom_range(0, int'(CLK_PERIOD_PS) - 1));
@@ -257,23 +211,22 @@ module nbk_link_bfm_tb;
 
     // Bit flips are caught, never delivered
     line_flip_gap[LINE_AB] = 40;
-    line_flips[LINE_AB]    = 20;
+    line_flips[LINE_AB] = 20;
     send_random_packets(60);
     wait_cycles(60 * 400);
     check(line_flipped[LINE_AB] == 20, "all flips applied");
     begin
-      automatic
-      int
-      bad = u_b.code_errors + u_b.disp_errors + u_b.crc_errors + u_b.field_errors + u_b.aborts;
+      automatic int bad = u_b.code_errors + u_b.disp_errors + u_b.crc_errors + u_b.field_errors +
+                u_b.aborts;
       check(bad > 0, $sformatf("b counted %0d errors for 20 flips", bad));
       while (u_b.rx_q.size() > 0) begin
         automatic rx_packet_t p = u_b.rx_q.pop_front();
-        automatic int         i;
+        automatic int i;
         if (!p.crc_ok) continue;
         for (i = 0; i < sent_bits.size(); i++)
-        if (sent_bits[i] == p.bits && sent_kind[i] == p.kind) break;
-        check(i < sent_bits.size(), $sformatf(
-              "delivered packet not sent: %s", packet_str(p.kind, p.bits)));
+          if (sent_bits[i] == p.bits && sent_kind[i] == p.kind) break;
+        check(i < sent_bits.size(), $sformatf("delivered packet not sent: %s",
+                                              packet_str(p.kind, p.bits)));
         if (i < sent_bits.size()) begin
           sent_bits = sent_bits[i+1:$];
           sent_kind = sent_kind[i+1:$];

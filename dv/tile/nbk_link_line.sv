@@ -2,11 +2,11 @@
 
 // One direction of a serial link: transport delay, sample phase and bit flips
 module nbk_link_line #(
-    parameter int LINE = 0
+  parameter int LINE = 0
 ) (
-    input  logic clk,
-    input  logic din,
-    output logic dout
+  input  logic clk,
+  input  logic din,
+  output logic dout
 );
   import nbk_tile_pkg::*;
 
@@ -21,9 +21,7 @@ module nbk_link_line #(
   // of one cycle can never reorder them.
   always @(din) begin
     automatic logic value = din;
-    automatic
-    longint
-    delay_ps = longint'(line_cycles[LINE]) * CLK_PERIOD_PS + longint'(line_phase[LINE]);
+    automatic longint delay_ps = longint'(line_cycles[LINE]) * CLK_PERIOD_PS + longint'(line_phase[LINE]);
     fork
       begin
         /* verilator lint_off ZERODLY */
@@ -57,9 +55,7 @@ module nbk_link_line #(
     forever begin
       @(posedge clk);
       if (line_flip_at[LINE] > 0 && now_edge() >= line_flip_at[LINE]) begin
-        automatic
-        longint
-        delay_ps = longint'(line_cycles[LINE]) * CLK_PERIOD_PS + longint'(line_phase[LINE]);
+        automatic longint delay_ps = longint'(line_cycles[LINE]) * CLK_PERIOD_PS + longint'(line_phase[LINE]);
         line_flip_at[LINE] = 0;
         fork
           begin

@@ -3,7 +3,7 @@
 // Tile testbench types, line coding, CRC and shared control
 package nbk_tile_pkg;
 
-  `include "nbk_defs.vh"
+`include "nbk_defs.vh"
 
   // Clock grid: rising edge n is at CLK_FIRST_EDGE + n * CLK_PERIOD_PS
   localparam longint CLK_PERIOD_PS = 15625;
@@ -43,63 +43,21 @@ package nbk_tile_pkg;
   // ---------------------------------------------------------------------
 
   // RD- column of the 5b/6b table, abcdei
-  localparam logic [5:0] ENC6[32] = '{
-      6'b100111,
-      6'b011101,
-      6'b101101,
-      6'b110001,
-      6'b110101,
-      6'b101001,
-      6'b011001,
-      6'b111000,
-      6'b111001,
-      6'b100101,
-      6'b010101,
-      6'b110100,
-      6'b001101,
-      6'b101100,
-      6'b011100,
-      6'b010111,
-      6'b011011,
-      6'b100011,
-      6'b010011,
-      6'b110010,
-      6'b001011,
-      6'b101010,
-      6'b011010,
-      6'b111010,
-      6'b110011,
-      6'b100110,
-      6'b010110,
-      6'b110110,
-      6'b001110,
-      6'b101110,
-      6'b011110,
-      6'b101011
+  localparam logic [5:0] ENC6 [32] = '{
+    6'b100111, 6'b011101, 6'b101101, 6'b110001, 6'b110101, 6'b101001, 6'b011001, 6'b111000,
+    6'b111001, 6'b100101, 6'b010101, 6'b110100, 6'b001101, 6'b101100, 6'b011100, 6'b010111,
+    6'b011011, 6'b100011, 6'b010011, 6'b110010, 6'b001011, 6'b101010, 6'b011010, 6'b111010,
+    6'b110011, 6'b100110, 6'b010110, 6'b110110, 6'b001110, 6'b101110, 6'b011110, 6'b101011
   };
 
   // RD- column of the 3b/4b data table, fghj (index 7 is the primary D.x.P7)
-  localparam logic [3:0] ENC4[8] = '{
-      4'b1011,
-      4'b1001,
-      4'b0101,
-      4'b1100,
-      4'b1101,
-      4'b1010,
-      4'b0110,
-      4'b1110
+  localparam logic [3:0] ENC4 [8] = '{
+    4'b1011, 4'b1001, 4'b0101, 4'b1100, 4'b1101, 4'b1010, 4'b0110, 4'b1110
   };
 
   // RD- column of the 3b/4b control table
-  localparam logic [3:0] ENC4K[8] = '{
-      4'b1011,
-      4'b0110,
-      4'b1010,
-      4'b1100,
-      4'b1101,
-      4'b0101,
-      4'b1001,
-      4'b0111
+  localparam logic [3:0] ENC4K [8] = '{
+    4'b1011, 4'b0110, 4'b1010, 4'b1100, 4'b1101, 4'b0101, 4'b1001, 4'b0111
   };
 
   localparam logic [5:0] ENC6_K28 = 6'b001111;
@@ -123,8 +81,8 @@ package nbk_tile_pkg;
     logic [2:0] y;
     logic [5:0] c6;
     logic [3:0] c4;
-    int         w;
-    bit         alt7;
+    int w;
+    bit alt7;
 
     x = data[4:0];
     y = data[7:5];
@@ -159,23 +117,23 @@ package nbk_tile_pkg;
     bit rd_out;
   } dec_entry_t;
 
-  dec_entry_t dec_table[2048];
+  dec_entry_t dec_table [2048];
   bit dec_table_ready = 0;
 
   function automatic void build_dec_table();
-    bit         rd;
+    bit rd;
     logic [9:0] code;
     logic [7:0] b;
     foreach (dec_table[i]) dec_table[i] = '0;
     for (int r = 0; r < 2; r++) begin
       for (int v = 0; v < 256; v++) begin
-        rd                      = r[0];
-        b                       = v[7:0];
-        code                    = enc8b10b(b, 1'b0, rd);
+        rd = r[0];
+        b = v[7:0];
+        code = enc8b10b(b, 1'b0, rd);
         dec_table[{r[0], code}] = '{valid: 1'b1, k: 1'b0, data: b, rd_out: rd};
         if (is_control_byte(b)) begin
-          rd                      = r[0];
-          code                    = enc8b10b(b, 1'b1, rd);
+          rd = r[0];
+          code = enc8b10b(b, 1'b1, rd);
           dec_table[{r[0], code}] = '{valid: 1'b1, k: 1'b1, data: b, rd_out: rd};
         end
       end
@@ -213,26 +171,26 @@ package nbk_tile_pkg;
   // by sub-block, as the receiver does.
   function automatic dec_result_t dec8b10b(logic [9:0] code, ref bit rd);
     dec_result_t res;
-    dec_entry_t  e;
+    dec_entry_t e;
     if (!dec_table_ready) build_dec_table();
     res = '{data: 8'h00, k: 1'b0, code_err: 1'b0, disp_err: 1'b0};
-    e   = dec_table[{rd, code}];
+    e = dec_table[{rd, code}];
     if (e.valid) begin
       res.data = e.data;
-      res.k    = e.k;
-      rd       = e.rd_out;
+      res.k = e.k;
+      rd = e.rd_out;
       return res;
     end
     e = dec_table[{~rd, code}];
     if (e.valid) begin
-      res.data     = e.data;
-      res.k        = e.k;
+      res.data = e.data;
+      res.k = e.k;
       res.disp_err = 1'b1;
-      rd           = e.rd_out;
+      rd = e.rd_out;
       return res;
     end
     res.code_err = 1'b1;
-    rd           = rd_after_code(code, rd);
+    rd = rd_after_code(code, rd);
     return res;
   endfunction
 
@@ -241,34 +199,34 @@ package nbk_tile_pkg;
   endfunction
 
   // Sub-block tables: which 6b and 4b sub-blocks each disparity may carry
-  bit six_valid[2][64];
-  bit four_valid[2][16];
+  bit six_valid [2][64];
+  bit four_valid [2][16];
   bit sub_tables_ready = 0;
 
   function automatic void build_sub_tables();
-    bit         rd;
+    bit rd;
     logic [9:0] code;
     foreach (six_valid[r, v]) six_valid[r][v] = 0;
     foreach (four_valid[r, v]) four_valid[r][v] = 0;
     for (int r = 0; r < 2; r++)
-    for (int v = 0; v < 512; v++) begin
-      if (v >= 256 && !is_control_byte(v[7:0])) continue;
-      rd                                                      = r[0];
-      code                                                    = enc8b10b(v[7:0], v >= 256, rd);
-      six_valid[r][code[9:4]]                                 = 1;
-      four_valid[rd_after_sub(code[9:4], 6, r[0])][code[3:0]] = 1;
-    end
+      for (int v = 0; v < 512; v++) begin
+        if (v >= 256 && !is_control_byte(v[7:0])) continue;
+        rd = r[0];
+        code = enc8b10b(v[7:0], v >= 256, rd);
+        six_valid[r][code[9:4]] = 1;
+        four_valid[rd_after_sub(code[9:4], 6, r[0])][code[3:0]] = 1;
+      end
     sub_tables_ready = 1;
   endfunction
 
   // A receiver that checks the two sub-blocks apart gives the same code and
   // disparity verdict as the whole-code decoder
   function automatic bit verdict_is_clean(logic [9:0] code, bit rd);
-    bit          rd_copy = rd;
-    bit          rd_six = rd_after_sub(code[9:4], 6, rd);
+    bit rd_copy = rd;
+    bit rd_six = rd_after_sub(code[9:4], 6, rd);
     dec_result_t whole = dec8b10b(code, rd_copy);
-    bit          sub_code;
-    bit          sub_disp;
+    bit sub_code;
+    bit sub_disp;
     if (!sub_tables_ready) build_sub_tables();
     sub_code = !(six_valid[0][code[9:4]] || six_valid[1][code[9:4]]) ||
                !(four_valid[0][code[3:0]] || four_valid[1][code[3:0]]);
@@ -296,7 +254,8 @@ package nbk_tile_pkg;
 
   function automatic int comma_count(logic [29:0] stream);
     int n = 0;
-    for (int i = 0; i <= 23; i++) if (stream[i+:7] == 7'b0011111 || stream[i+:7] == 7'b1100000) n++;
+    for (int i = 0; i <= 23; i++)
+      if (stream[i+:7] == 7'b0011111 || stream[i+:7] == 7'b1100000) n++;
     return n;
   endfunction
 
@@ -308,24 +267,20 @@ package nbk_tile_pkg;
                                    bit next_known, bit rd, int wanted, int first_choice);
     int positions = next_known ? 10 : 4;
     for (int attempt = 0; attempt < positions; attempt++) begin
-      automatic int                position = (first_choice + attempt) % positions;
-      automatic logic        [9:0] flipped = code ^ (10'h200 >> position);
-      automatic bit                rd_copy = rd;
-      automatic dec_result_t       r = dec8b10b(flipped, rd_copy);
+      automatic int position = (first_choice + attempt) % positions;
+      automatic logic [9:0] flipped = code ^ (10'h200 >> position);
+      automatic bit rd_copy = rd;
+      automatic dec_result_t r = dec8b10b(flipped, rd_copy);
       if (!verdict_is_clean(flipped, rd)) continue;
       if (r.k && !r.code_err) continue;
       case (wanted)
         FLIP_SUBSTITUTE: if (r.code_err || r.disp_err) continue;
-        FLIP_DISPARITY:  if (r.code_err || !r.disp_err) continue;
-        default:         if (!r.code_err) continue;
+        FLIP_DISPARITY: if (r.code_err || !r.disp_err) continue;
+        default: if (!r.code_err) continue;
       endcase
       if (next_known) begin
         if (comma_count({previous, flipped, next}) != comma_count({previous, code, next})) continue;
-      end else if (comma_count(
-              {previous, flipped, 10'h155}
-          ) != comma_count(
-              {previous, code, 10'h155}
-          )) begin
+      end else if (comma_count({previous, flipped, 10'h155}) != comma_count({previous, code, 10'h155})) begin
         continue;
       end
       return position;
@@ -339,9 +294,9 @@ package nbk_tile_pkg;
 
   function automatic logic [7:0] crc8_bits(logic [63:0] value, int nbits);
     logic [7:0] crc = NBK_CRC_INIT;
-    bit         fb;
+    bit fb;
     for (int i = nbits - 1; i >= 0; i--) begin
-      fb  = crc[7] ^ value[i];
+      fb = crc[7] ^ value[i];
       crc = {crc[6:0], 1'b0};
       if (fb) crc = crc ^ NBK_CRC_POLY;
     end
@@ -365,7 +320,7 @@ package nbk_tile_pkg;
     case (kind)
       NBK_KIND_HIT: return NBK_K_SOP_HIT;
       NBK_KIND_TAG: return NBK_K_SOP_TAG;
-      default:      return NBK_K_SOP_CTRL;
+      default: return NBK_K_SOP_CTRL;
     endcase
   endfunction
 
@@ -374,18 +329,18 @@ package nbk_tile_pkg;
   // ---------------------------------------------------------------------
 
   typedef struct {
-    logic [1:0]  kind;
+    logic [1:0] kind;
     logic [63:0] bits;
-    longint      when;    // arrival edge of the start-of-packet
-    bit          crc_ok;
+    longint when;      // arrival edge of the start-of-packet
+    bit crc_ok;
   } rx_packet_t;
 
   function automatic logic [63:0] make_command(logic [6:0] chip, bit write, logic [7:0] addr,
                                                logic [31:0] data);
     logic [63:0] p = '0;
     p[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO] = chip;
-    p[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO]   = NBK_SUB_COMMAND;
-    p[NBK_CMD_WRITE]                   = write;
+    p[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] = NBK_SUB_COMMAND;
+    p[NBK_CMD_WRITE] = write;
     p[NBK_CMD_ADDR_HI:NBK_CMD_ADDR_LO] = addr;
     p[NBK_CMD_DATA_HI:NBK_CMD_DATA_LO] = data;
     return seal_packet(NBK_KIND_CTRL, p);
@@ -393,26 +348,17 @@ package nbk_tile_pkg;
 
   function automatic string packet_str(logic [1:0] kind, logic [63:0] p);
     string s;
-    s = $sformatf(
-        "kind %0d hop %0d chip %0d",
-        kind,
-        p[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO],
-        p[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]
-    );
+    s = $sformatf("kind %0d hop %0d chip %0d", kind, p[NBK_PKT_HOP_HI:NBK_PKT_HOP_LO],
+                  p[NBK_PKT_CHIP_HI:NBK_PKT_CHIP_LO]);
     if (kind != NBK_KIND_CTRL)
-      s = {
-        s,
-        $sformatf(
-            " ch %0d stamp %06h code %02h sample %0d multi %0d trig %0d",
-            p[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO],
-            p[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO],
-            p[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO],
-            p[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO],
-            p[NBK_HIT_MULTI],
-            p[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO]
-        )
-      };
-    else s = {s, $sformatf(" sub %0d payload %011h", p[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO], p[48:8])};
+      s = {s, $sformatf(" ch %0d stamp %06h code %02h sample %0d multi %0d trig %0d",
+                        p[NBK_HIT_CHANNEL_HI:NBK_HIT_CHANNEL_LO],
+                        p[NBK_HIT_STAMP_HI:NBK_HIT_STAMP_LO],
+                        p[NBK_HIT_CODE_HI:NBK_HIT_CODE_LO],
+                        p[NBK_HIT_SAMPLE_HI:NBK_HIT_SAMPLE_LO], p[NBK_HIT_MULTI],
+                        p[NBK_HIT_TRIG_HI:NBK_HIT_TRIG_LO])};
+    else
+      s = {s, $sformatf(" sub %0d payload %011h", p[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO], p[48:8])};
     return {s, $sformatf(" crc %02h", p[7:0])};
   endfunction
 
@@ -421,12 +367,12 @@ package nbk_tile_pkg;
   // ---------------------------------------------------------------------
 
   localparam int MAX_LINES = 512;
-  int line_cycles[MAX_LINES];  // whole-cycle delay
-  int line_phase[MAX_LINES];  // extra delay in ps, below one cycle
-  int line_flips[MAX_LINES];  // bits still to be flipped
-  int line_flip_gap[MAX_LINES];  // bits left clean between two flips
-  int line_flipped[MAX_LINES];  // bits flipped so far
-  longint line_flip_at[MAX_LINES];  // flip the bit the line takes in at this edge, 0 for none
+  int line_cycles [MAX_LINES];     // whole-cycle delay
+  int line_phase [MAX_LINES];      // extra delay in ps, below one cycle
+  int line_flips [MAX_LINES];      // bits still to be flipped
+  int line_flip_gap [MAX_LINES];   // bits left clean between two flips
+  int line_flipped [MAX_LINES];    // bits flipped so far
+  longint line_flip_at [MAX_LINES]; // flip the bit the line takes in at this edge, 0 for none
 
   // ---------------------------------------------------------------------
   // Front-end control and log, indexed by chip
@@ -435,33 +381,33 @@ package nbk_tile_pkg;
   localparam int MAX_CHIPS = 100;
 
   typedef struct {
-    int     channel;
-    longint when;         // the rising edge happens inside cycle `when`
-    int     offset_ps;    // time after rising edge `when`, 0 < offset < period
-    int     high_cycles;
+    int channel;
+    longint when;      // the rising edge happens inside cycle `when`
+    int offset_ps;     // time after rising edge `when`, 0 < offset < period
+    int high_cycles;
   } disc_request_t;
 
   typedef struct {
     int channel;
     longint start_when;  // cycle in which adc_start was high
-    longint done_when;  // cycle in which adc_done was high
+    longint done_when;   // cycle in which adc_done was high
     logic [7:0] code;
   } conversion_t;
 
-  disc_request_t disc_requests[MAX_CHIPS][$];
-  conversion_t conversions[MAX_CHIPS][$];
-  int adc_min_cycles[MAX_CHIPS];
-  int adc_max_cycles[MAX_CHIPS];
-  int late_done_requests[MAX_CHIPS][$];
+  disc_request_t disc_requests [MAX_CHIPS][$];
+  conversion_t conversions [MAX_CHIPS][$];
+  int adc_min_cycles [MAX_CHIPS];
+  int adc_max_cycles [MAX_CHIPS];
+  int late_done_requests [MAX_CHIPS][$];
 
   // DLL of each chip, index p - 1 for phase p; the bench applies a change at the next clock edge
   localparam int PHASE_RUNNING = 0;
   localparam int PHASE_STOPPED_HIGH = 1;
   localparam int PHASE_STOPPED_LOW = 2;
   localparam int PHASE_NEVER_STARTED = 3;
-  int phase_mode[MAX_CHIPS][3];
-  int phase_offset_ps[MAX_CHIPS][3];
+  int phase_mode [MAX_CHIPS][3];
+  int phase_offset_ps [MAX_CHIPS][3];
 
-  `include "nbk_tile_model.svh"
+`include "nbk_tile_model.svh"
 
 endpackage

@@ -416,14 +416,14 @@ module nbk_timing_design_tb;
 
   // Reference model of the counters, checked every cycle
   bit [31:0] model_now;
-  bit [31:0] model_history       [        2];
+  bit [31:0] model_history       [2];
   bit [ 1:0] model_epoch;
-  bit [ 1:0] epoch_history       [        2];
+  bit [ 1:0] epoch_history       [2];
   bit [31:0] model_delta;
   bit [31:0] base_seen           [BASE_LEAD];
   bit        fine_seen           [BASE_LEAD];
   bit        model_fine;
-  bit        fine_history        [        2];
+  bit        fine_history        [2];
   int        next_force;
   bit        force_reload = 1'b0;
   bit        checking = 1'b1;
@@ -643,7 +643,7 @@ module nbk_timing_design_tb;
   // are link_delay + own_drift inward and link_delay + link_skew + far_drift
   // outward, and the line is the same both ways.
   task automatic test_stale();
-    checking = 1'b0;
+    checking      = 1'b0;
     failover_mask <= 4'b0001;
     command_mask  <= 4'b0000;
     port_up       <= 4'b0001;
@@ -674,8 +674,7 @@ module nbk_timing_design_tb;
 
     // A PROBE from the far end is answered with the stale flag
     send_probe(0, cycle);
-    replies[0].push_back('{res_at(cycle + link_delay[0] + own_drift[0]) - 16'h8000, 7'(own_drift[0])
-                         });
+    replies[0].push_back('{res_at(cycle + link_delay[0] + own_drift[0]) - 16'h8000, 7'(own_drift[0])});
     wait_quiet();
 
     pulse_probe(0);
@@ -943,7 +942,7 @@ module nbk_timing_design_tb;
     sync_correction = 16'(40 + seq);
     load_at         = sync_commit + base_link_time;
     base            = target - 32'(sync_correction) - 32'(base_link_time);
-    sync_base <= base;
+    sync_base     <= base;
     sync_far_base = base;
     send_sync(0, sync_commit, sync_correction, seq, 1'b1);
     // The model's time before the load, read once the monitor has run
@@ -973,11 +972,11 @@ module nbk_timing_design_tb;
     failover_mask <= 4'b0011;
     command_mask  <= 4'b0100;
     port_up       <= 4'b0111;
-    link_delay     = '{3, 3, 3, 3};
-    link_skew      = '{0, 0, 0, 0};
-    far_drift      = '{0, 0, 0, 0};
-    own_drift      = '{0, 0, 0, 0};
-    far_alive      = '{1, 1, 0, 0};
+    link_delay = '{3, 3, 3, 3};
+    link_skew  = '{0, 0, 0, 0};
+    far_drift  = '{0, 0, 0, 0};
+    own_drift  = '{0, 0, 0, 0};
+    far_alive  = '{1, 1, 0, 0};
     base_link_time = link_delay[0] + own_drift[0] + FIELD_LATENCY + LOAD_LATENCY;
     cycles(20);
     pulse_probe(0);
@@ -1011,7 +1010,7 @@ module nbk_timing_design_tb;
     c               = cycle;
     sync_commit     = c;
     sync_correction = 16'd100;
-    sync_base <= 32'h8765_4321;
+    sync_base     <= 32'h8765_4321;
     sync_far_base = 32'h8765_4321;
     send_sync(0, c, sync_correction, 7'd8, 1'b1);
     send_trig(1, c, 16'd200, 7'd30, 1'b1);
@@ -1033,21 +1032,21 @@ module nbk_timing_design_tb;
 
     // The base is taken in the report cycle: a change there is used, a change
     // one cycle later waits for the next load
-    sync_base <= 32'h0100_0000;
+    sync_base       <= 32'h0100_0000;
     sync_far_base   = 32'h0100_0000;
     sync_commit     = cycle + 10;
     sync_correction = 16'd0;
     report_at       = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
     send_sync(0, sync_commit, sync_correction, 7'd16, 1'b1);
     while (cycle < report_at) @(negedge clk);
-    sync_base <= 32'h0200_0000;
+    sync_base     <= 32'h0200_0000;
     sync_far_base = 32'h0200_0000;
     wait_quiet();
     `NBK_CHECK_EQ(now, far_time(cycle), "base changed in the report cycle");
     `NBK_CHECK_EQ(now[31:24], 8'h02, "block of the base changed in the report cycle");
 
-    sync_commit = cycle + 10;
-    report_at   = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
+    sync_commit     = cycle + 10;
+    report_at       = sync_commit + link_delay[0] + own_drift[0] + FIELD_LATENCY;
     send_sync(0, sync_commit, sync_correction, 7'd17, 1'b1);
     while (cycle < report_at + 1) @(negedge clk);
     sync_base <= 32'h0300_0000;
@@ -1064,7 +1063,8 @@ module nbk_timing_design_tb;
   // When change_at is 0 to 2, mode_fine is set to change_to from cycle
   // report + change_at on. The load takes the value held in cycle L - 3,
   // the report cycle, so a write executed in cycle L - 4 is in force.
-  task automatic fine_sync(string what, bit [6:0] seq, int change_at, bit change_to, bit expected);
+  task automatic fine_sync(string what, bit [6:0] seq, int change_at, bit change_to,
+                           bit expected);
     int report_at;
     int load_at;
     bit fine_before;
@@ -1139,7 +1139,7 @@ module nbk_timing_design_tb;
     `NBK_CHECK_EQ(fine_active, 1'b1, "fine_active after toggling MODE.fine without a load");
 
     // Periodic and injection triggers carry the value in force
-    fired = force_count;
+    fired  = force_count;
     period       <= 32'd256;
     src_periodic <= 1'b1;
     inj_time     <= now + 32'd300;
