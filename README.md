@@ -138,7 +138,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
-| CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL) | `.ci/run` (`make ci`) |
+| CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL). Later commits change only `syn/`, documents and the formatting of testbench sources, after which 50 tests of the touched benches were run again and passed | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, release 1.0 RTL | `make align-target` |
