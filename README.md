@@ -147,7 +147,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | records per hit packet on the root port, the same run with `MODE.delta` on | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 440 to 510 s of processor time a run, release 1.0 RTL | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at b9a30a3 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
-| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at b9a30a3 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line and 1 hit was lost with them, as predicted | `make route-target` (`tile_failover_4x4`) |
+| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at b9a30a3 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
 | receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at b9a30a3 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
 | 19-hop route on the 2 x 10 tile at the reset hop limit (31), at b9a30a3 | every packet delivered, a looping route killed and counted | passes: every chip's records matched, 5 hop kills predicted and counted, 377 s of processor time | `make route-target` (`tile_long_route`) |
 
