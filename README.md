@@ -141,7 +141,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL). Later commits change only `syn/`, documents and the formatting of testbench sources, after which 50 tests of the touched benches were run again and passed | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 330 to 342 s of processor time a run. Runs 1 to 4 were judged from their logs by the rule of `make test`, because their runner was stopped while they ran | `make align-target` |
+| time-stamp alignment, 4 x 4 tile, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 330 to 342 s of processor time a run. Runs 1 to 4 were judged from their logs (TEST PASSED, no error line, a normal finish), because their runner was stopped while they ran | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 563 to 590 s of processor time a run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), release 1.0 RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | records per hit packet on the root port, the same run with `MODE.delta` on | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
