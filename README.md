@@ -107,10 +107,10 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 
 | check | required | measured | make target |
 |---|---|---|---|
-| packets per port, nothing else queued | one per 360 cycles | 360.0 cycles per packet | `make test T=link_throughput` |
-| flow-control characters on a saturated link | under 1% | 0.77% | `make test T=link_throughput` |
-| link delay seen by the receiver | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
-| merge throughput under backlog | one record per cycle | 1.000 | `make test T=merge_backlog` |
+| packets per port, nothing else queued, at 8fc6277 | one per 360 cycles | 360.0 cycles per packet | `make test T=link_throughput` |
+| flow-control characters on a saturated link, at 8fc6277 | under 1% | 0.77% | `make test T=link_throughput` |
+| link delay seen by the receiver, at 8fc6277 | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
+| merge throughput under backlog, at 8fc6277 | one record per cycle | 1.000 | `make test T=merge_backlog` |
 | cells of the chip at 64 channels, at b9a30a3 | reported | 432,081 (6.45 mm² with both SRAM macros); channel array 189,232, configuration 78,483 (register file 75,945, command pipeline 2,538), merge 55,124, matcher 35,388, router 25,852, link receivers 13,458 and transmitters 8,453 (four each), timing 10,229, packet builder 8,598, hit buffer 3,923, error collector 3,319, top-level glue 22 | `make synth` |
 | setup slack at 64 MHz before layout, slow / fast corner, at b9a30a3 | not negative | +3.225 ns slow, +3.480 ns fast, on the phase-3 crossing into `clk` in every channel; the hit buffer's worst path +7.576 ns | `make synth` |
 | hold slack before layout, fast / slow corner, at b9a30a3 | not negative | -0.249 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (202 and 201 cells) | `make synth` |
@@ -127,20 +127,20 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
 | layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
-| route protocol models | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
+| route protocol models, recorded at 8acea90 (the models are unchanged since) | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed, at 8fc6277 | 30 of 30, at most 2 waived | 61 of 62 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite, at 8fc6277 | 90% each | 99.2% of lines (1,646 of 1,659), 99.0% of branches (871 of 880) | `make coverage` |
 | test-plan cover points, whole suite, each covergroup instance counting its own values, at 8fc6277 | every point reached or excluded with a reason | 103 of 103 reached, none excluded | `make coverage` |
-| router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
-| router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
-| router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
-| router exactly once and in order with `MODE.delta` free | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
-| merge output order and release rule | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
-| matcher emits each hit once, lowest matching ID | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
+| router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover, at 8fc6277 | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
+| router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset, at 8fc6277 | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
+| router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker, at 8fc6277 | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
+| router exactly once and in order with `MODE.delta` free, at 8fc6277 | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
+| merge output order and release rule, at 8fc6277 | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
+| matcher emits each hit once, lowest matching ID, at 8fc6277 | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
 | CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL). Later commits change only `syn/`, documents and the formatting of testbench sources, after which 50 tests of the touched benches were run again and passed | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
-| time-stamp alignment, 2 x 2 tile (8 channels a chip) | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
+| time-stamp alignment, 2 x 2 tile (8 channels a chip), at 8fc6277 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 330 to 342 s of processor time a run. Runs 1 to 4 were judged from their logs (TEST PASSED, no error line, a normal finish), because their runner was stopped while they ran | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 563 to 590 s of processor time a run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), release 1.0 RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
