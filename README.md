@@ -137,14 +137,14 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | router exactly once and in order with `MODE.delta` free, at 8fc6277 | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
 | merge output order and release rule, at 8fc6277 | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID, at 8fc6277 | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
-| planted formal faults caught | every one | 8 of 8 | `make formal-faults` |
+| planted formal faults caught, at 656c53c | every one | 8 of 8 | `make formal-faults` |
 | CI on an 8-core machine, at 8fc6277 | under 30 minutes, under 10,000 s of processor time | 1,643 s (27.4 minutes) and 8,816 s of processor time on a fresh clone with an empty HOME, beside the target runs (about 14 threads); 231 passed, 0 failed, 2 known failures (XFAIL). Later commits change only `syn/`, documents and the formatting of testbench sources, after which 50 tests of the touched benches were run again and passed | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip), at 8fc6277 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 330 to 342 s of processor time a run. Runs 1 to 4 were judged from their logs (TEST PASSED, no error line, a normal finish), because their runner was stopped while they ran | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 563 to 590 s of processor time a run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), release 1.0 RTL; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
-| records per hit packet on the root port, the same run with `MODE.delta` on | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
+| records per hit packet on the root port, the same run with `MODE.delta` on, at b9a30a3 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 440 to 510 s of processor time a run, release 1.0 RTL | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at b9a30a3 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
 | failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at b9a30a3 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
