@@ -1306,6 +1306,22 @@ joining it until it is written. For example, with no entry free, a run of
 30 hits, a dropped time marker and 50 more hits become one run of 80 hits.
 A buffer run that takes a record of a later epoch saturates its span.
 
+The buffer keeps the *place* of every sync marker it drops, because the
+matcher must count that marker as passed there (see `Epochs and sync`_). The
+place is right after the pending run if a run is pending when the marker is
+dropped, and otherwise right after the last record written. The record at a
+place, the run or that last record, is handed to the matcher with the number
+of sync markers dropped at that place, up to 15 (more count as 15). A run
+that is discarded leaves its place to the marker that takes its entry, so
+the count goes with that marker. For example, with no entry free and a run
+pending, two sync markers that are dropped both belong to the place after
+that run, and the run reaches the matcher with a count of 2. The buffer
+keeps up to four places at once. A sync marker dropped while four places are
+kept and the newest is not its own moves the newest place to its own place
+and adds one to its count, so the markers of that place are counted some
+records later than they stood. No sync marker is dropped without a place,
+and no place is counted twice.
+
 Readout modes
 ~~~~~~~~~~~~~
 
@@ -1402,8 +1418,13 @@ Epochs and sync
 ~~~~~~~~~~~~~~~
 
 At a sync the tile time jumps by Δ and a new epoch starts. The matcher keeps
-the Δ of every sync whose sync marker it has not yet read, up to three, and
-compares a record of an older epoch after adding those Δs to its stamp.
+the Δ of every sync whose sync marker has not yet passed it, up to three, and
+compares a record of an older epoch after adding those Δs to its stamp. A
+sync marker passes the matcher when the matcher reads it, and a sync marker
+that the full hit buffer dropped passes it right after the matcher reads the
+record at the marker's place, with the count that record carries (see `Hit
+buffer`_). So a dropped sync marker holds no summary back, and triggers after
+its load retire on time.
 Trigger times in the table are moved by Δ at the load edge. If a fourth sync
 comes while records of the oldest pending epoch remain undecided, those records are decided as matching no trigger, and each raises
 ``STALE_EPOCH`` (in triggered and combined modes). A drop run is such a

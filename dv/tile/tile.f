@@ -20,6 +20,8 @@
 +incdir+dv/tile_tags
 +incdir+dv/tile_span
 +incdir+dv/tile_errors
++incdir+dv/tile_lost
++incdir+dv/tile_stale
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv

@@ -299,6 +299,10 @@ localparam integer NBK_BUFFER_ADDR_W = 11;
 localparam integer NBK_BANK_ADDR_W = 10;
 localparam integer NBK_BUFFER_RESERVED = 4;
 localparam integer NBK_BUFFER_OUTPUT_STAGE = 3;
+// Places of dropped sync markers the buffer keeps at once, and the width of
+// the count of sync markers dropped at one place (saturating)
+localparam integer NBK_LOST_PLACES = 4;
+localparam integer NBK_LOST_W = 4;
 
 // Trigger table
 localparam integer NBK_TRIG_SLOTS = 8;

@@ -1,0 +1,1 @@
+# A fourth pending sync while the full hit buffer drops sync markers
