@@ -54,9 +54,9 @@ endfunction
 // The fourth sync D comes while the fill and R1 are undecided, so they
 // become stale, and with six syncs E and F do the same to R2 and R3. We lift
 // the XOFF before the first record of the fill is decidable.
-task automatic stale_setup();
+task automatic stale_setup(int conversion_cycles);
   /*verilator no_inline_task*/
-  for (int j = 0; j < CHIPS; j++) adc_max_cycles[j] = 8;
+  for (int j = 0; j < CHIPS; j++) adc_max_cycles[j] = conversion_cycles;
   write_all(NBK_REG_LATENCY, 32'(STALE_LATENCY));
   write_all(NBK_REG_POST, 32'(STALE_POST));
   write_all(NBK_REG_HORIZON, 32'd24);
@@ -170,7 +170,7 @@ endtask
 task automatic test_stale_six_syncs();
   /*verilator no_inline_task*/
   logic [6:0] seq_c;
-  stale_setup();
+  stale_setup(8);
   stale_overflow("six syncs in one overflow", 6, seq_c);
   stale_later_trigger("six syncs in one overflow, then a trigger", 7'd15);
 endtask
@@ -180,9 +180,128 @@ endtask
 task automatic test_stale_fourth_sync();
   /*verilator no_inline_task*/
   logic [6:0] seq_c;
-  stale_setup();
+  stale_setup(8);
   stale_overflow("four syncs in one overflow", 4, seq_c);
   stale_later_trigger("four syncs in one overflow, then a trigger", 7'd15);
+endtask
+
+// -------------------------------------------------------------------
+// Two places kept at once
+// -------------------------------------------------------------------
+
+// The fill comes one hit every 2 cycles, so conversions must end within 3
+// cycles, and the model lets a releasable FIFO head wait at most 30 cycles,
+// as in the combined overflow test, so that every channel FIFO state stays
+// decidable. The fill's first two hits come 8,000 cycles ahead of the rest, so when
+// they become decidable the banks free exactly two entries and then none
+// until well after the last sync. SYNC_BASE is M - STALE_BELOW_M, and the
+// corrections of S0 and S2 put the tile time across M where a time marker is
+// needed. Three syncs follow the fill, so no epoch becomes stale:
+//
+//   record                        free   result
+//   R1, hits after the fill       4      dropped into a pending run
+//   time marker of M in epoch 0   4      R1 written, then the marker
+//   R2, hits after M              2      dropped into a pending run
+//   sync marker of S1             2      R2 written, then the marker
+//   time marker of S1's load      0      dropped, S1 goes back below M
+//   R3, hits in epoch S1          0      dropped into a pending run
+//   sync marker of S2             0      dropped, its place after R3
+//   two early hits decided        2      R3 still pending (RUN_ROOM 16)
+//   time marker of M in epoch S2  2      R3 written, then the marker
+//   R4, hits after M              0      dropped into a pending run
+//   sync marker of S3             0      dropped, its place after R4
+//
+// S3 keeps the time in M's block. M crosses epoch S2 only after the model
+// has let the two early hits go, by buffer_slack cycles past their decision.
+// Triggers 1 and 2 lie over R3 and R4, and trigger 3 over no hit in epoch S3.
+localparam int STALE_BELOW_M = 20000;
+localparam int STALE_LEAD = 8000;
+
+task automatic test_stale_two_places();
+  /*verilator no_inline_task*/
+  string what = "two places in one drain";
+  int k = STALE_CHIP;
+  logic [31:0] multiple = {8'($urandom_range(2, 250)), 24'h0};
+  int guard;
+  longint commit0;
+  longint commit1;
+  longint commit2;
+  longint commit3;
+  longint base;
+  longint cross0;
+  longint cross2;
+  longint wanted;
+  logic [15:0] correction;
+  logic [6:0] seq1;
+  logic [6:0] seq2;
+  logic [6:0] seq3;
+  int drops_before;
+
+  stale_setup(3);
+  model.fifo_slack = 30;
+  guard = model.sync_guard;
+  write_sync_base(multiple - 32'(STALE_BELOW_M));
+  model.start_window();
+  drops_before = model.buf_drops[k];
+
+  // S0 and the fill, M crossed 100 cycles after the last hit
+  cross0 = longint'(guard + 200 + STALE_LEAD + 2 * 2085 + 100);
+  send_sync_with(16'(STALE_BELOW_M - int'(cross0)), commit0);
+  base = commit0 + guard + 200;
+  cross0 += commit0;
+  pulse_run(k, base, 2, 2, 0, NCH);
+  pulse_run(k, base + STALE_LEAD, 2085, 2, 0, NCH);
+
+  // R2 after M, then S1 back below M and R3
+  while (now_edge() < cross0 + 20) @(posedge clk);
+  pulse_run(k, cross0 + 20, 20, 4, 0, NCH);
+  while (now_edge() < cross0 + 200) @(posedge clk);
+  send_sync_with(16'd0, commit1);
+  seq1 = sync_seq;
+  pulse_run(k, commit1 + guard + 20, 100, 4, 0, NCH);
+  trigger_at(7'd1, commit1 + guard + 150, 20);
+
+  // S2, whose epoch crosses M once the early hits are gone
+  while (now_edge() < commit1 + guard + 520) @(posedge clk);
+  wanted = base + STALE_FIRST_DECISION + model.buffer_slack + 400;
+  correction = 16'(STALE_BELOW_M - int'(wanted - now_edge()));
+  send_sync_with(correction, commit2);
+  seq2 = sync_seq;
+  cross2 = commit2 + STALE_BELOW_M - longint'(correction);
+  check(commit2 + guard + 200 < base + STALE_FIRST_DECISION,
+        $sformatf("%s: S2 committed at cycle %0d of the fill, too close to the early hits' decision", what,
+                  commit2 - base));
+
+  // R4 after M, then S3 in M's block
+  while (now_edge() < cross2 + 20) @(posedge clk);
+  pulse_run(k, cross2 + 20, 15, 4, 0, NCH);
+  trigger_at(7'd2, cross2 + 50, 20);
+  while (now_edge() < cross2 + 200) @(posedge clk);
+  send_sync_with(16'(STALE_BELOW_M), commit3);
+  seq3 = sync_seq;
+  check(commit3 + guard + 200 < base + STALE_LEAD + STALE_FIRST_DECISION,
+        $sformatf("%s: S3 committed at cycle %0d of the fill, too close to the decision of the rest", what,
+                  commit3 - base));
+  trigger_at(7'd3, commit3 + guard + 60, 20);
+
+  check_window(what, STALE_LATENCY);
+  check(sync_markers_seen(k, seq1) == 1 && sync_markers_seen(k, seq2) == 0 &&
+        sync_markers_seen(k, seq3) == 0 && sync_markers_seen(1, seq2) == 1 &&
+        sync_markers_seen(1, seq3) == 1,
+        $sformatf("%s: chip %0d sent %0d, %0d and %0d sync markers of S1 to S3, expected 1, 0 and 0", what, k,
+                  sync_markers_seen(k, seq1), sync_markers_seen(k, seq2), sync_markers_seen(k, seq3)));
+  check(time_markers_seen(k, multiple[31:24]) == 2 && time_markers_seen(k, multiple[31:24] - 8'd1) == 1,
+        $sformatf("%s: chip %0d sent %0d and %0d time markers of blocks M and M - 1, expected 2 and 1", what,
+                  k, time_markers_seen(k, multiple[31:24]), time_markers_seen(k, multiple[31:24] - 8'd1)));
+  check(model_summary_drops(k, 7'd1) > 0 && model_summary_drops(k, 7'd2) > 0 &&
+        model_summary_drops(k, 7'd3) == 0 && model.stale_records[k] == 0,
+        $sformatf("%s: chip %0d summaries 1 to 3 count %0d, %0d and %0d drops and the model made %0d stale, expected R3, R4, none and none",
+                  what, k, model_summary_drops(k, 7'd1), model_summary_drops(k, 7'd2),
+                  model_summary_drops(k, 7'd3), model.stale_records[k]));
+  $display("%s: chip %0d, M %08h, M crossed at cycles %0d and %0d of the fill, the model dropped %0d records",
+           what, k, multiple, cross0 - base, cross2 - base, model.buf_drops[k] - drops_before);
+  expect_buffer_counters(k, what);
+  stale_later_trigger("two places in one drain, then a trigger", 7'd4);
 endtask
 
 // -------------------------------------------------------------------
@@ -204,6 +323,7 @@ initial begin
   case (stale_request)
     "tile_stale_six_syncs": test_stale_six_syncs();
     "tile_stale_fourth_sync": test_stale_fourth_sync();
+    "tile_stale_two_places": test_stale_two_places();
     default: fail($sformatf("unknown test %s", stale_request));
   endcase
   stale_finished = 1;
