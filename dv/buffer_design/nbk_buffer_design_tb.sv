@@ -35,6 +35,7 @@ module nbk_buffer_design_tb;
       .m_rec_valid        (m_rec_valid),
       .m_rec_ready        (m_rec_ready),
       .m_rec_data         (m_rec_data),
+      .m_rec_lost         (),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),

@@ -234,6 +234,7 @@ module nbk_review_drop_tb;
       .m_rec_valid(m_rec_valid),
       .m_rec_ready(m_rec_ready),
       .m_rec_data(m_rec_data),
+      .m_rec_lost(),
       .oldest_valid(oldest_valid),
       .oldest_stamp(oldest_stamp),
       .oldest_epoch(oldest_epoch),

@@ -4,6 +4,8 @@
 // three-entry output queue. With four or fewer entries free we stop taking hits
 // and fold them into a pending buffer run, which is written at its place in the
 // stream when RUN_ROOM entries are free again or just ahead of a marker.
+// A sync marker that finds no entry free leaves its place behind, and the
+// record at that place leaves with the number of sync markers dropped there.
 module nbk_hit_buffer (
     clk,
     rst,
@@ -13,6 +15,7 @@ module nbk_hit_buffer (
     m_rec_valid,
     m_rec_ready,
     m_rec_data,
+    m_rec_lost,
     oldest_valid,
     oldest_stamp,
     oldest_epoch,
@@ -30,6 +33,10 @@ module nbk_hit_buffer (
   localparam integer LEVEL_W = NBK_BUFFER_ADDR_W + 1;
   localparam integer OUT_DEPTH = 3;
   localparam integer OUT_COUNT_W = 2;
+  localparam integer OUT_W = NBK_REC_W + NBK_LOST_W;
+  localparam integer PLACES = NBK_LOST_PLACES;
+  localparam integer PLACE_COUNT_W = $clog2(PLACES + 1);
+  localparam integer PLACE_SLOT_W = $clog2(PLACES);
 
   // The buffer-run flag shares its bit with the record's span field, so a
   // buffer run keeps its span below the flag and saturates earlier than a
@@ -48,6 +55,9 @@ module nbk_hit_buffer (
   localparam [OFFSET_W-1:0] SPAN_MAX = {{(OFFSET_W - RUN_SPAN_W) {1'b0}}, {RUN_SPAN_W{1'b1}}};
   localparam [COUNT_SUM_W-1:0] COUNT_MAX = {1'b0, {NBK_RUN_COUNT_W{1'b1}}};
   localparam [OUT_COUNT_W-1:0] OUT_ROOM_BUSY = OUT_DEPTH[OUT_COUNT_W-1:0] - 1'b1;
+  localparam [PLACE_COUNT_W-1:0] PLACES_FULL = PLACES[PLACE_COUNT_W-1:0];
+  localparam [NBK_LOST_W-1:0] LOST_ONE = 1;
+  localparam [NBK_LOST_W-1:0] LOST_MAX = {NBK_LOST_W{1'b1}};
 
   input wire clk;
   input wire rst;
@@ -59,6 +69,7 @@ module nbk_hit_buffer (
   output wire m_rec_valid;
   input wire m_rec_ready;
   output wire [NBK_REC_W-1:0] m_rec_data;
+  output wire [NBK_LOST_W-1:0] m_rec_lost;
 
   output wire oldest_valid;
   output wire [NBK_TIME_W-1:0] oldest_stamp;
@@ -280,6 +291,59 @@ module nbk_hit_buffer (
     end
   end
 
+  // Places of dropped sync markers, oldest first
+  reg [PTR_W-1:0] place_index_reg[0:PLACES-1];
+  reg [NBK_LOST_W-1:0] place_lost_reg[0:PLACES-1];
+  reg [PLACE_COUNT_W-1:0] places_used_reg;
+  reg [NBK_LOST_W-1:0] inflight_lost_reg;
+
+  // The spill register is never full while a run is pending, so the place is
+  // the entry the spill or the pending run takes, or else the last one written
+  wire sync_drop = drop_record && (in_kind == NBK_REC_SYNC_MARKER);
+  wire [PTR_W-1:0] drop_place = (spill_valid_reg || run_pending_reg) ? wr_ptr_reg :
+      wr_ptr_reg - 1'b1;
+
+  wire places_empty = (places_used_reg == {PLACE_COUNT_W{1'b0}});
+  wire [PLACE_SLOT_W-1:0] newest_slot = places_used_reg[PLACE_SLOT_W-1:0] - 1'b1;
+  wire at_newest = !places_empty && (place_index_reg[newest_slot] == drop_place);
+  wire place_pop = read_issue && !places_empty && (place_index_reg[0] == rd_ptr_reg);
+  wire [PLACE_COUNT_W-1:0] places_left = places_used_reg - {{(PLACE_COUNT_W - 1) {1'b0}}, place_pop};
+
+  // A head read in the same cycle frees its pair before the drop is placed
+  wire place_bump = sync_drop && (at_newest || (places_left == PLACES_FULL));
+  wire place_push = sync_drop && !place_bump;
+  wire [PLACE_SLOT_W-1:0] place_target = places_left[PLACE_SLOT_W-1:0] -
+      {{(PLACE_SLOT_W - 1) {1'b0}}, place_bump};
+  wire [NBK_LOST_W-1:0] newest_lost = place_lost_reg[newest_slot];
+  wire [NBK_LOST_W-1:0] place_lost_next = !place_bump ? LOST_ONE :
+      (newest_lost == LOST_MAX) ? LOST_MAX : newest_lost + 1'b1;
+
+  integer slot;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (slot = 0; slot < PLACES; slot = slot + 1) begin
+        place_index_reg[slot] <= {PTR_W{1'b0}};
+        place_lost_reg[slot]  <= {NBK_LOST_W{1'b0}};
+      end
+      places_used_reg   <= {PLACE_COUNT_W{1'b0}};
+      inflight_lost_reg <= {NBK_LOST_W{1'b0}};
+    end else begin
+      if (place_pop) begin
+        for (slot = 0; slot < PLACES - 1; slot = slot + 1) begin
+          place_index_reg[slot] <= place_index_reg[slot+1];
+          place_lost_reg[slot]  <= place_lost_reg[slot+1];
+        end
+      end
+      if (sync_drop) begin
+        place_index_reg[place_target] <= drop_place;
+        place_lost_reg[place_target]  <= place_lost_next;
+      end
+      places_used_reg   <= places_left + {{(PLACE_COUNT_W - 1) {1'b0}}, place_push};
+      inflight_lost_reg <= place_pop ? place_lost_reg[0] : {NBK_LOST_W{1'b0}};
+    end
+  end
+
   // Banks
   wire [NBK_REC_W-1:0] bank_rdata[0:1];
 
@@ -301,8 +365,10 @@ module nbk_hit_buffer (
   endgenerate
 
   // Output queue, sized so a read is only issued when its word has a place
+  wire [OUT_W-1:0] out_word;
+
   nbk_fifo #(
-      .WIDTH(NBK_REC_W),
+      .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_queue (
       .clk    (clk),
@@ -310,12 +376,15 @@ module nbk_hit_buffer (
       .clear  (1'b0),
       .s_valid(inflight_reg),
       .s_ready(out_ready),
-      .s_data (bank_rdata[inflight_bank_reg]),
+      .s_data ({inflight_lost_reg, bank_rdata[inflight_bank_reg]}),
       .m_valid(m_rec_valid),
       .m_ready(m_rec_ready),
-      .m_data (m_rec_data),
+      .m_data (out_word),
       .count  (out_count)
   );
+
+  assign m_rec_data = out_word[NBK_REC_W-1:0];
+  assign m_rec_lost = out_word[OUT_W-1:NBK_REC_W];
 
   // Oldest record not yet read out
   wire out_stamped = m_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER;
