@@ -70,6 +70,7 @@ module nbk_matcher_stale_tb;
       .s_rec_valid        (rec_valid),
       .s_rec_ready        (rec_ready),
       .s_rec_data         (rec_data),
+      .s_rec_lost         (NBK_LOST_W'(0)),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),

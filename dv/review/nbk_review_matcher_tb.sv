@@ -34,6 +34,7 @@ module nbk_review_matcher_tb;
   logic        s_rec_valid = 1'b0;
   logic        s_rec_ready;
   logic [63:0] s_rec_data = '0;
+  logic [ 3:0] s_rec_lost = '0;
   logic        oldest_valid = 1'b0;
   logic [31:0] oldest_stamp = '0;
   logic [ 1:0] oldest_epoch = '0;

@@ -25,6 +25,7 @@ module nbk_matcher (
     s_rec_valid,
     s_rec_ready,
     s_rec_data,
+    s_rec_lost,
     oldest_valid,
     oldest_stamp,
     oldest_epoch,
@@ -86,6 +87,7 @@ module nbk_matcher (
   input wire s_rec_valid;
   output wire s_rec_ready;
   input wire [NBK_REC_W-1:0] s_rec_data;
+  input wire [NBK_LOST_W-1:0] s_rec_lost;
 
   input wire oldest_valid;
   input wire [NBK_TIME_W-1:0] oldest_stamp;
@@ -108,7 +110,7 @@ module nbk_matcher (
 
   // Epochs
   wire                   freeze;
-  wire                   marker_read;
+  wire [   NBK_LOST_W:0] markers_passed;
   wire [NBK_EPOCH_W-1:0] current_epoch = epoch;
   wire [  PENDING_W-1:0] pending;
   wire                   skip_active;
@@ -128,7 +130,7 @@ module nbk_matcher (
       .now              (now),
       .sync_load        (sync_load),
       .sync_delta       (sync_delta),
-      .marker_read      (marker_read),
+      .markers_passed   (markers_passed),
       .epoch            (epoch),
       .pending          (pending),
       .skip_active      (skip_active),
@@ -302,6 +304,7 @@ module nbk_matcher (
   // Stage 1: record as read
   reg s1_valid_reg;
   reg [NBK_REC_W-1:0] s1_data_reg;
+  reg [NBK_LOST_W-1:0] s1_lost_reg;
 
   wire [KIND_W-1:0] s1_kind = s1_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
   wire [NBK_EPOCH_W-1:0] s1_distance = current_epoch -
@@ -337,16 +340,24 @@ module nbk_matcher (
   wire s1_move = s1_valid_reg && s2_free && !freeze;
 
   assign s_rec_ready = !s1_valid_reg || s1_move;
-  assign marker_read = s1_move && (s1_kind == NBK_REC_SYNC_MARKER);
 
+  // The record's own sync marker and those the buffer dropped right after it.
+  // They pass as the record moves on, so its own stale decision above still
+  // sees them pending.
+  wire [NBK_LOST_W:0] s1_markers = {1'b0, s1_lost_reg} +
+      {{NBK_LOST_W{1'b0}}, s1_kind == NBK_REC_SYNC_MARKER};
+
+  assign markers_passed = s1_move ? s1_markers : {(NBK_LOST_W + 1) {1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
       s1_valid_reg <= 1'b0;
       s1_data_reg  <= {NBK_REC_W{1'b0}};
+      s1_lost_reg  <= {NBK_LOST_W{1'b0}};
     end else if (s_rec_ready) begin
       s1_valid_reg <= s_rec_valid;
       s1_data_reg  <= s_rec_data;
+      s1_lost_reg  <= s_rec_lost;
     end
   end
 
@@ -774,7 +785,7 @@ module nbk_matcher (
       decided_reg       <= {NBK_TIME_W{1'b0}};
     end else begin
       sample_bound_reg <= bound_reg;
-      // A floor from before the last sync marker read stands for the records
+      // A floor from before the last sync marker passed stands for the records
       // after that marker, which start no earlier than its epoch
       if (!oldest_valid) begin
         sample_buffer_reg <= {1'b0, oldest_stamp};

@@ -7,7 +7,7 @@ module nbk_matcher_checker (
     input logic [ 48:0] m_evt,
     input logic         s_rec_ready,
     input logic         sync_load,
-    input logic         marker_read,
+    input logic [  4:0] markers,
     input logic         out_push,
     input logic         out_ready,
     input logic         retire_take,
@@ -69,9 +69,9 @@ module nbk_matcher_checker (
       m_evt_valid && evt_fine && evt_kind == 2'd2 |-> evt_sample == 2'd0)
   else $error("nbk_matcher: fine hit tagged on sample %0d", evt_sample);
 
-  // A sync marker is never read in the cycle of a load
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> !marker_read)
-  else $error("nbk_matcher: sync marker read with the load pulse");
+  // No sync marker passes with a load, because the epoch bookkeeping would drop it
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> markers == 5'd0)
+  else $error("nbk_matcher: %0d sync markers passed with the load pulse", markers);
 
   // Windows are only compared for occupied slots
   assert property (@(posedge clk) disable iff (rst || !reset_seen) (window_valid & ~slot_valid) == 8'd0)
@@ -181,7 +181,7 @@ bind nbk_matcher nbk_matcher_checker u_matcher_checker (
     .m_evt       ({m_evt_fine, m_evt_q, m_evt_kind, m_evt_body}),
     .s_rec_ready (s_rec_ready),
     .sync_load   (sync_load),
-    .marker_read (marker_read),
+    .markers     (markers_passed),
     .out_push    (out_push),
     .out_ready   (out_ready),
     .retire_take (retire_take),

@@ -1,15 +1,17 @@
 // Sync bookkeeping for the matcher. We keep the jump of every sync whose sync
-// marker has not yet been read, up to three, with the running sums that move
-// an older-epoch stamp into the current time base, and the tile time at which
-// each of those epochs began. A fourth sync drops the oldest jump, and the
-// records ahead of its marker are then stale.
+// marker has not yet passed the matcher, up to three, with the running sums
+// that move an older-epoch stamp into the current time base, and the tile time
+// at which each of those epochs began. A fourth sync drops the oldest jump, and
+// the records ahead of its marker are then stale. Several markers can pass in
+// one cycle when the hit buffer dropped some, and each in turn first uses up a
+// skipped sync and then releases the oldest jump.
 module nbk_matcher_epochs (
     clk,
     rst,
     now,
     sync_load,
     sync_delta,
-    marker_read,
+    markers_passed,
     epoch,
     pending,
     skip_active,
@@ -34,6 +36,7 @@ module nbk_matcher_epochs (
   localparam integer PENDING_W = 2;
   localparam integer SKIP_W = 3;
   localparam integer SETTLE_W = 4;
+  localparam integer PASSED_W = NBK_LOST_W + 1;
 
   // Cycles after a sync during which the matcher neither decides nor retires,
   // long enough for every registered copy of a time value to reach the new base
@@ -46,7 +49,7 @@ module nbk_matcher_epochs (
   input wire [NBK_TIME_W-1:0] now;
   input wire sync_load;
   input wire [NBK_TIME_W-1:0] sync_delta;
-  input wire marker_read;
+  input wire [PASSED_W-1:0] markers_passed;
   input wire [NBK_EPOCH_W-1:0] epoch;
 
   output wire [PENDING_W-1:0] pending;
@@ -76,7 +79,17 @@ module nbk_matcher_epochs (
   reg fill_reg;
 
   wire [PENDING_W-1:0] oldest_index = pending_reg - 1'b1;
-  wire pop = marker_read && (skip_reg == {SKIP_W{1'b0}}) && (pending_reg != {PENDING_W{1'b0}});
+
+  // Passing markers, skipped syncs first
+  wire [PASSED_W-1:0] skip_wide = {{(PASSED_W - SKIP_W) {1'b0}}, skip_reg};
+  wire [PASSED_W-1:0] pending_wide = {{(PASSED_W - PENDING_W) {1'b0}}, pending_reg};
+  wire skip_covers = markers_passed <= skip_wide;
+  wire [SKIP_W-1:0] skip_after = skip_covers ? skip_reg - markers_passed[SKIP_W-1:0] :
+      {SKIP_W{1'b0}};
+  wire [PASSED_W-1:0] release_count = skip_covers ? {PASSED_W{1'b0}} : markers_passed - skip_wide;
+  wire [PENDING_W-1:0] pending_after = (release_count >= pending_wide) ? {PENDING_W{1'b0}} :
+      pending_reg - release_count[PENDING_W-1:0];
+  wire pop = pending_after != pending_reg;
 
   integer index;
 
@@ -125,13 +138,11 @@ module nbk_matcher_epochs (
         if (settle_reg != {SETTLE_W{1'b0}}) begin
           settle_reg <= settle_reg - 1'b1;
         end
-        if (marker_read && (skip_reg != {SKIP_W{1'b0}})) begin
-          skip_reg <= skip_reg - 1'b1;
-        end
+        skip_reg <= skip_after;
         if (pop) begin
-          pending_reg    <= oldest_index;
+          pending_reg    <= pending_after;
           read_valid_reg <= 1'b1;
-          read_start_reg <= start_reg[oldest_index];
+          read_start_reg <= start_reg[pending_after];
         end
       end
     end
