@@ -125,6 +125,17 @@ every cycle whose write uses the other bank. When the buffer is nearly full it
 keeps its last four entries for markers and folds arriving hits into a
 pending run.
 
+A sync marker that finds no entry free is dropped, but the matcher must still
+count it, or it would keep that sync's Δ for ever and hold back every later
+summary. So the buffer keeps the marker's place: the index of the record
+before it (the pending run, or else the last record written) with a count of
+the markers dropped there, in a list of four. When the read of that index is
+issued, the count travels with the word to the matcher, which counts the
+markers as passed right after that record. A place costs a pointer compare on
+the read side and no SRAM bit. Five places at once need sync markers dropped
+at five points of one buffer fill. Then the newest place moves to the new
+one, which releases the older Δs some records late.
+
 The matcher reads the buffer in order. In streaming mode records pass
 straight through. In triggered and combined modes a record is decided once
 its stamp is older than ``now - L - PRE - G``, because by then every trigger

@@ -240,6 +240,7 @@ module nbk_chip #(
   wire                                            buffer_valid;
   wire                                            buffer_ready;
   wire [                           NBK_REC_W-1:0] buffer_data;
+  wire [                          NBK_LOST_W-1:0] buffer_lost;
   wire                                            oldest_valid;
   wire [                          NBK_TIME_W-1:0] oldest_stamp;
   wire [                         NBK_EPOCH_W-1:0] oldest_epoch;
@@ -760,6 +761,7 @@ module nbk_chip #(
       .m_rec_valid        (buffer_valid),
       .m_rec_ready        (buffer_ready),
       .m_rec_data         (buffer_data),
+      .m_rec_lost         (buffer_lost),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -787,6 +789,7 @@ module nbk_chip #(
       .s_rec_valid        (buffer_valid),
       .s_rec_ready        (buffer_ready),
       .s_rec_data         (buffer_data),
+      .s_rec_lost         (buffer_lost),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
