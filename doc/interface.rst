@@ -1390,7 +1390,8 @@ counts. A quiet chip retires triggers on time, and a stalled one never
 retires a trigger before its hits are decided. Markers always pass the
 matcher in order.
 
-If the output is held (XOFF), the matcher stops reading, retirement stops
+If the output is held (XOFF), the matcher stops reading once its output
+queue (four packets) is full, retirement stops
 and later triggers may find their slot busy. This is the intended overload
 behaviour. Late, busy and missed summaries wait as one flag per trigger ID
 (none, late, busy or missed), so a held output loses none of them before

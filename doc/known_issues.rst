@@ -351,13 +351,23 @@ test reaches.
        on one seed, in triggered readout only.
      - ``tile_markers_full`` is the only test of it, and in triggered
        readout a run shows only as a summary's drop count.
-   * - ``tile_span_epochs`` and ``tile_span_window`` fail and are listed
-       as known failures. A trigger whose ``T + POST`` lies after the load of
-       a sync whose marker the full hit buffer dropped gets no summary until
-       a later sync marker passes the matcher.
-     - The matcher never reads that sync's Δ, and the specification does not
-       say what it does with it. ``tile_span_resync`` passes only because it
-       sends a fourth sync once the run is decided.
+   * - A sync marker dropped while the hit buffer keeps four places of
+       dropped sync markers moves the newest place to its own, so the
+       markers of that place pass the matcher some records later than they
+       stood. While more than three syncs are pending, the records in
+       between are then decided stale.
+     - Four places are kept to bound the logic. Five places at once need
+       sync markers dropped at five points of one buffer fill, and no tile
+       test builds that case.
+   * - The tile model takes a record decided stale at a fourth sync out of
+       the buffer at its decidable time, not when the matcher reads it.
+     - The tests of a fourth sync at a full buffer hold the matcher's output
+       queue full while the syncs come, so that no stale record is read
+       early.
+   * - The tile tests of summaries after dropped sync markers bound each
+       summary's arrival by their own figure, a number of packet times past
+       ``T + POST + L + PRE + G``.
+     - The specification gives no latency for a summary.
    * - A buffer run in a stale epoch is not tested.
      - ``tile_markers_stale`` covers a channel drop run only.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over

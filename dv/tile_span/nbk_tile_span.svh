@@ -179,11 +179,9 @@ endtask
 
 // Triggers of both tests above, with POST at 2,000: trigger 4 from epoch B,
 // whose window starts after the hits of R3 in epoch B, and trigger 5 from
-// epoch C over hits of R3 in epoch C. The chip keeps the summary of a
-// trigger whose T + POST lies after the load of C until a later sync marker
-// passes its matcher, because the marker of C never reaches it. We send a
-// fourth sync D once R3 is decided as a workaround, so that the summaries
-// leave.
+// epoch C over hits of R3 in epoch C. A fourth sync D follows once R3 is
+// decided, so its marker passes the matcher after the place of the dropped
+// marker of C, and every summary must still count R3.
 task automatic test_span_resync();
   /*verilator no_inline_task*/
   string what = "buffer run across epochs, then sync D";
