@@ -1,4 +1,4 @@
-// Hit buffer overflow: hits and channel runs folded into the pending buffer run
+// Hit buffer overflow: buffer runs and the places of dropped sync markers
 `timescale 1ns / 1ps
 `include "nbk_tb.svh"
 
@@ -9,6 +9,7 @@ module nbk_buffer_tb;
   localparam integer FILL_RECORDS = 2056;
   localparam integer SPAN_MAX = (1 << NBK_RUN_SPAN_W) - 1;
   localparam integer COUNT_MAX = (1 << NBK_RUN_COUNT_W) - 1;
+  localparam integer LOST_MAX = (1 << NBK_LOST_W) - 1;
 
   // The banks hold 2,048 entries and keep four of them for markers, and the
   // output stage holds three more, so a buffer that is never read takes this
@@ -25,6 +26,7 @@ module nbk_buffer_tb;
   logic                 out_valid;
   logic                 out_ready = 1'b0;
   logic [NBK_REC_W-1:0] out_data;
+  logic [NBK_LOST_W-1:0] out_lost;
   logic                 oldest_valid;
   logic [         31:0] oldest_stamp;
   logic [          1:0] oldest_epoch;
@@ -41,6 +43,7 @@ module nbk_buffer_tb;
       .m_rec_valid        (out_valid),
       .m_rec_ready        (out_ready),
       .m_rec_data         (out_data),
+      .m_rec_lost         (out_lost),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -60,6 +63,12 @@ module nbk_buffer_tb;
   int                   ready_percent = 75;
   bit                   held = 1'b0;
   logic [NBK_REC_W-1:0] held_data;
+  logic [NBK_LOST_W-1:0] held_lost;
+  int                   reads_wanted = 0;
+  int                   cycle = 0;
+  int                   sent_cycle      [$];
+  int                   received_cycle  [$];
+  logic [NBK_LOST_W-1:0] received_lost  [$];
   logic [          1:0] phase_epoch = 2'd0;
   logic [         31:0] stamp = '0;
   int                   sync_sequence = 0;
@@ -187,16 +196,24 @@ module nbk_buffer_tb;
   // One cycle: sample at the falling edge, then drive for the next rising edge
   task automatic tick();
     @(negedge clk);
+    cycle++;
     if (drop_event === 1'b1) drop_pulses++;
     if (saturated_event === 1'b1) saturated_pulses++;
     if (!rst && out_valid !== 1'b0 && out_valid !== 1'b1) `NBK_ERROR("m_rec_valid unknown");
+    if (out_valid === 1'b1 && $isunknown(out_lost)) `NBK_ERROR("m_rec_lost unknown");
     if (held)
-      `NBK_CHECK(out_valid === 1'b1 && out_data === held_data,
+      `NBK_CHECK(out_valid === 1'b1 && out_data === held_data && out_lost === held_lost,
                  "output record changed or withdrawn before it was taken");
-    out_ready = draining && ($urandom_range(99) < ready_percent);
-    if (out_valid === 1'b1 && out_ready) received.push_back(out_data);
+    out_ready = (draining && ($urandom_range(99) < ready_percent)) || reads_wanted > 0;
+    if (out_valid === 1'b1 && out_ready) begin
+      received.push_back(out_data);
+      received_lost.push_back(out_lost);
+      received_cycle.push_back(cycle);
+      if (reads_wanted > 0) reads_wanted--;
+    end
     held      = out_valid === 1'b1 && !out_ready;
     held_data = out_data;
+    held_lost = out_lost;
     in_valid  = 1'b0;
   endtask
 
@@ -205,6 +222,7 @@ module nbk_buffer_tb;
     in_valid = 1'b1;
     in_data  = data;
     sent.push_back(data);
+    sent_cycle.push_back(cycle);
   endtask
 
   task automatic send_hit(int samples, int step = 2);
@@ -237,7 +255,10 @@ module nbk_buffer_tb;
   // Buffer held from empty until it drops
   task automatic fill(bit with_runs);
     sent.delete();
+    sent_cycle.delete();
     received.delete();
+    received_cycle.delete();
+    received_lost.delete();
     drop_pulses      = 0;
     saturated_pulses = 0;
     draining         = 1'b0;
@@ -263,6 +284,14 @@ module nbk_buffer_tb;
     end
     draining = 1'b0;
     tick();
+  endtask
+
+  // The matcher takes this many records, then the output stage refills from
+  // the banks before anything else arrives
+  task automatic read_records(int count);
+    reads_wanted = count;
+    while (reads_wanted > 0) tick();
+    repeat (16) tick();
   endtask
 
   // Output against the model: the taken prefix, one buffer run, the taken rest
@@ -322,13 +351,15 @@ module nbk_buffer_tb;
              name, run_index, resume - run_index, dropped_hits, dropped_runs,
              received[run_index][NBK_REC_SPAN_HI:NBK_REC_SPAN_LO],
              received[run_index][NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
+    check_lost(name, received);
   endtask
 
-  // Output of a phase whose records all arrive while the output is held.
-  // The output stage then holds three records and the banks the rest, so
-  // the free entries follow from the records taken.
-  function automatic int bank_free(int taken);
-    return NBK_BUFFER_DEPTH - ((taken > NBK_BUFFER_OUTPUT_STAGE) ? taken -
+  // Output of a phase whose records all arrive while the output is held,
+  // apart from single reads that the buffer has settled after. The output
+  // stage then holds three records and the banks the rest, so the free
+  // entries follow from the records stored.
+  function automatic int bank_free(int stored);
+    return NBK_BUFFER_DEPTH - ((stored > NBK_BUFFER_OUTPUT_STAGE) ? stored -
         NBK_BUFFER_OUTPUT_STAGE : 0);
   endfunction
 
@@ -338,6 +369,7 @@ module nbk_buffer_tb;
     bit   pending = 1'b0;
     bit   take = 1'b0;
     int   taken = 0;
+    int   read = 0;
     expected.delete();
     drops       = 0;
     saturations = 0;
@@ -345,17 +377,21 @@ module nbk_buffer_tb;
       logic [63:0] data = sent[i];
       logic [ 1:0] kind = kind_of(data);
 
+      while (read < received.size() && received_cycle[read] <= sent_cycle[i]) read++;
+      if (pending && bank_free(taken - read) >= RUN_ROOM)
+        `NBK_ERROR($sformatf("record %0d: pending run due at RUN_ROOM, outside the held model", i));
+
       // Markers
       if (kind == NBK_REC_TIME_MARKER || kind == NBK_REC_SYNC_MARKER) begin
-        if (pending && bank_free(taken) >= 2) begin
+        if (pending && bank_free(taken - read) >= 2) begin
           expected.push_back(run_written(run));
           taken++;
           pending = 1'b0;
-        end else if (pending && bank_free(taken) == 1) begin
+        end else if (pending && bank_free(taken - read) == 1) begin
           saturations++;
           pending = 1'b0;
         end
-        if (bank_free(taken) >= 1) begin
+        if (bank_free(taken - read) >= 1) begin
           expected.push_back(data);
           taken++;
         end else begin
@@ -366,7 +402,7 @@ module nbk_buffer_tb;
 
       // Hits and channel runs, decided at the first record
       if (starts_item(data)) begin
-        take = !pending && bank_free(taken) > NBK_BUFFER_RESERVED;
+        take = !pending && bank_free(taken - read) > NBK_BUFFER_RESERVED;
         if (!take) begin
           drops++;
           if (!pending) run = open_run(data);
@@ -382,8 +418,9 @@ module nbk_buffer_tb;
     if (pending) expected.push_back(run_written(run));
   endfunction
 
+  logic [63:0] expected[$];
+
   task automatic check_held_phase(string name);
-    logic [63:0] expected[$];
     int          drops;
     int          saturations;
     predict_held(expected, drops, saturations);
@@ -403,6 +440,209 @@ module nbk_buffer_tb;
                  expected[i][NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
     $display("%s: %0d records in, %0d out, %0d BUFFER_DROP and %0d RUN_SATURATED events", name,
              sent.size(), received.size(), drop_pulses, saturated_pulses);
+    check_lost(name, expected);
+  endtask
+
+  // Places of dropped sync markers
+
+  int                    place_of          [$];
+  int                    traced_drops;
+  int                    traced_saturations;
+  logic [NBK_LOST_W-1:0] lost_expected     [$];
+  int                    syncs_dropped;
+  int                    places_moved;
+  logic [          63:0] traced_outputs    [$];
+
+  function automatic void close_run(string name, logic [63:0] written, int index, int first,
+                                    int end_index, ref int waiting[$]);
+    bit saturated;
+    `NBK_CHECK_EQ(written, fold(first, end_index, saturated), $sformatf(
+                  "%s: buffer run at output %0d", name, index));
+    traced_saturations += int'(saturated);
+    foreach (waiting[k]) place_of[waiting[k]] = index;
+    waiting.delete();
+  endfunction
+
+  // Walk the records sent against the records out: which were written, which
+  // runs they folded into, and which output record holds the place of every
+  // dropped sync marker
+  function automatic void trace(string name, ref logic [63:0] outputs[$]);
+    int j = 0;
+    int open_first = -1;
+    int waiting[$];
+    int last_out = -1;
+    bit item_taken = 1'b0;
+
+    place_of.delete();
+    traced_drops       = 0;
+    traced_saturations = 0;
+    foreach (sent[i]) begin
+      logic [63:0] data = sent[i];
+      logic [ 1:0] kind = kind_of(data);
+      bit          marker = kind == NBK_REC_TIME_MARKER || kind == NBK_REC_SYNC_MARKER;
+      place_of.push_back(-1);
+
+      // Later samples of a hit
+      if (!marker && !starts_item(data)) begin
+        if (item_taken) begin
+          `NBK_CHECK(j < outputs.size() && outputs[j] === data, $sformatf(
+                     "%s: sample record %0d missing from the output", name, i));
+          last_out = j;
+          j++;
+        end
+        continue;
+      end
+
+      // Pending run written just ahead of this record
+      if (open_first >= 0 && j + 1 < outputs.size() && is_buffer_run(outputs[j]) &&
+          outputs[j+1] === data) begin
+        close_run(name, outputs[j], j, open_first, i, waiting);
+        open_first = -1;
+        last_out   = j;
+        j++;
+      end
+
+      if (j < outputs.size() && !is_buffer_run(outputs[j]) && outputs[j] === data) begin
+        // A marker that takes the last entry discards the run and takes over its place
+        if (open_first >= 0) begin
+          bit saturated;
+          `NBK_CHECK(marker, $sformatf("%s: record %0d taken while a run was pending", name, i));
+          void'(fold(open_first, i, saturated));
+          traced_saturations += int'(saturated) + 1;
+          foreach (waiting[k]) place_of[waiting[k]] = j;
+          waiting.delete();
+          open_first = -1;
+        end
+        item_taken = 1'b1;
+        last_out   = j;
+        j++;
+      end else begin
+        item_taken = 1'b0;
+        traced_drops++;
+        if (kind == NBK_REC_SYNC_MARKER) begin
+          if (open_first >= 0) begin
+            waiting.push_back(i);
+          end else begin
+            `NBK_CHECK(last_out >= 0, $sformatf(
+                       "%s: sync marker %0d dropped before any record was written", name, i));
+            place_of[i] = last_out;
+          end
+        end else if (!marker && open_first < 0) begin
+          open_first = i;
+        end
+      end
+    end
+
+    if (open_first >= 0) begin
+      `NBK_CHECK(j < outputs.size() && is_buffer_run(outputs[j]), $sformatf(
+                 "%s: pending run never left the buffer", name));
+      if (j < outputs.size()) begin
+        close_run(name, outputs[j], j, open_first, sent.size(), waiting);
+        j++;
+      end
+    end
+    `NBK_CHECK_EQ(j, outputs.size(), $sformatf("%s: output records traced", name));
+  endfunction
+
+  // The matcher takes output record `index`, and with it the count of the
+  // oldest place if that place is at this record
+  function automatic void take_place(int index, ref int target[$], ref int count[$]);
+    if (index >= lost_expected.size()) return;
+    if (target.size() > 0 && target[0] == index) begin
+      lost_expected[index] = NBK_LOST_W'((count[0] > LOST_MAX) ? LOST_MAX : count[0]);
+      void'(target.pop_front());
+      void'(count.pop_front());
+    end
+  endfunction
+
+  // A place is kept from the drop of its first sync marker until the matcher
+  // takes its record
+  function automatic void count_places(string name, int outputs);
+    int target[$];
+    int count [$];
+    int read = 0;
+
+    lost_expected.delete();
+    repeat (outputs) lost_expected.push_back('0);
+    syncs_dropped = 0;
+    places_moved  = 0;
+    foreach (sent[i]) begin
+      int own = place_of[i];
+      if (own < 0) continue;
+      syncs_dropped++;
+      while (read < received.size() && received_cycle[read] <= sent_cycle[i]) begin
+        take_place(read, target, count);
+        read++;
+      end
+
+      `NBK_CHECK(own >= read, $sformatf(
+                 "%s: sync marker %0d placed at output %0d, which was already read", name, i, own));
+      if (target.size() > 0)
+        `NBK_CHECK(own >= target[$], $sformatf(
+                   "%s: sync marker %0d placed ahead of the newest place", name, i));
+
+      if (target.size() > 0 && target[$] == own) begin
+        count[$]++;
+      end else if (target.size() < NBK_LOST_PLACES) begin
+        target.push_back(own);
+        count.push_back(1);
+      end else begin
+        // Whether a place whose record has reached the output stage is still
+        // kept is not settled, so we refuse to guess rather than pass
+        `NBK_CHECK(target[0] >= read + NBK_BUFFER_OUTPUT_STAGE + 2, $sformatf(
+                   "%s: sync marker %0d dropped at four places with one near the output", name, i));
+        target[$] = own;
+        count[$]++;
+        places_moved++;
+      end
+    end
+
+    while (read < received.size()) begin
+      take_place(read, target, count);
+      read++;
+    end
+    `NBK_CHECK_EQ(target.size(), 0, $sformatf("%s: places never read out", name));
+  endfunction
+
+  // Kind and expected count of every marker, buffer run and place record out
+  function automatic string lost_pattern();
+    string text = "";
+    foreach (traced_outputs[j]) begin
+      string letter;
+      if (j >= lost_expected.size()) break;
+      case (kind_of(traced_outputs[j]))
+        NBK_REC_TIME_MARKER: letter = "T";
+        NBK_REC_SYNC_MARKER: letter = "S";
+        NBK_REC_RUN:         letter = is_buffer_run(traced_outputs[j]) ? "R" : "C";
+        default:             letter = "H";
+      endcase
+      if (letter == "H" || letter == "C")
+        if (lost_expected[j] == 0) continue;
+      text = {text, (text == "") ? "" : " ", letter, $sformatf("%0d", lost_expected[j])};
+    end
+    return text;
+  endfunction
+
+  // m_rec_lost of every record taken against the places worked out from
+  // `outputs`, the model's records or, where the model cannot time the
+  // buffer, the records seen
+  task automatic check_lost(string name, ref logic [63:0] outputs[$]);
+    traced_outputs = outputs;
+    trace(name, outputs);
+    count_places(name, outputs.size());
+    foreach (received_lost[j]) begin
+      if (j >= lost_expected.size()) break;
+      `NBK_CHECK_EQ(received_lost[j], lost_expected[j], $sformatf(
+                    "%s: m_rec_lost of output %0d", name, j));
+    end
+    $display("%s: %0d sync markers dropped, %0d newest places moved, places %s", name,
+             syncs_dropped, places_moved, lost_pattern());
+  endtask
+
+  // Scenario reached what it is built for, in the model
+  task automatic expect_pattern(string name, string pattern);
+    `NBK_CHECK(lost_pattern() == pattern, $sformatf(
+               "%s: model places %s, scenario built for %s", name, lost_pattern(), pattern));
   endtask
 
   // Scenarios
@@ -582,6 +822,197 @@ module nbk_buffer_tb;
     check_last_run("marker_keeps_run", epoch, first, 158, 80);
   endtask
 
+  // Dropped sync markers, with the output held
+
+  function automatic int sync_delta();
+    int delta = int'($urandom_range(2000)) - 1000;
+    return (delta == 0) ? 1 : delta;
+  endfunction
+
+  task automatic lost_run();
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(sync_delta());
+    repeat (4) send_hit(1);
+    drain();
+    check_held_phase("lost_run");
+    expect_pattern("lost_run", "R0 S0 R0 S0 R1");
+  endtask
+
+  task automatic lost_last();
+    use_reserve($urandom);
+    send_time_marker();
+    send_sync(sync_delta());
+    repeat (6) send_hit(1);
+    drain();
+    check_held_phase("lost_last after a sync marker");
+    expect_pattern("lost_last after a sync marker", "R0 S0 R0 S1 R0");
+
+    // Two markers in a row use up the reserve with no run pending
+    stamp = $urandom;
+    fill(1'b0);
+    send_sync(sync_delta());
+    send_sync(sync_delta());
+    send_time_marker();
+    send_sync(sync_delta());
+    repeat (3) send_hit(1);
+    drain();
+    check_held_phase("lost_last after a time marker");
+    expect_pattern("lost_last after a time marker", "R0 S0 S0 T1 R0");
+  endtask
+
+  task automatic lost_counts();
+    use_reserve($urandom);
+    repeat (3) send_sync(sync_delta());
+    repeat (4) send_hit(1);
+    send_sync(sync_delta());
+    repeat (3) send_hit(1);
+    send_sync(sync_delta());
+    drain();
+    check_held_phase("lost_counts of 3 and 2");
+    expect_pattern("lost_counts of 3 and 2", "R0 S0 R0 S3 R2");
+
+    use_reserve($urandom);
+    repeat (8) send_hit(1);
+    repeat (20) begin
+      send_sync(sync_delta());
+      send_hit(1);
+    end
+    drain();
+    check_held_phase("lost_counts of 20 on a run");
+    expect_pattern("lost_counts of 20 on a run", "R0 S0 R0 S0 R15");
+
+    use_reserve($urandom);
+    repeat (16) send_sync(sync_delta());
+    drain();
+    check_held_phase("lost_counts of 16 on a marker");
+    expect_pattern("lost_counts of 16 on a marker", "R0 S0 R0 S15");
+  endtask
+
+  // One read frees the entry that the next marker takes from the run
+  task automatic lost_discard();
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(sync_delta());
+    read_records(1);
+    send_time_marker();
+    send_sync(sync_delta());
+    drain();
+    check_held_phase("lost_discard by a time marker");
+    expect_pattern("lost_discard by a time marker", "R0 S0 R0 S0 T2");
+
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(sync_delta());
+    read_records(1);
+    send_sync(sync_delta());
+    repeat (4) send_hit(1);
+    drain();
+    check_held_phase("lost_discard by a sync marker");
+    expect_pattern("lost_discard by a sync marker", "R0 S0 R0 S0 S1 R0");
+  endtask
+
+  // Places after the last sync marker of the reserve, a time marker, a run
+  // that a time marker discards, a sync marker, a time marker and a run
+  task automatic lost_places();
+    use_reserve($urandom);
+    send_sync(sync_delta());
+
+    read_records(1);
+    send_time_marker();
+    send_sync(sync_delta());
+
+    repeat (3) send_hit(1);
+    send_sync(sync_delta());
+    read_records(1);
+    send_time_marker();
+    send_sync(sync_delta());
+
+    read_records(1);
+    send_sync(sync_delta());
+    send_sync(sync_delta());
+
+    read_records(1);
+    send_time_marker();
+    send_sync(sync_delta());
+
+    repeat (2) send_hit(1);
+    send_sync(sync_delta());
+    drain();
+    check_held_phase("lost_places");
+    expect_pattern("lost_places", "R0 S0 R0 S1 T1 T2 S0 T0 R3");
+    `NBK_CHECK_EQ(places_moved, 2, "lost_places: newest place moved in the model");
+  endtask
+
+  task automatic lost_time_markers();
+    use_reserve($urandom);
+    send_time_marker();
+    repeat (4) send_hit(1);
+    send_time_marker();
+    repeat (3) send_hit(1);
+    send_time_marker();
+    drain();
+    check_held_phase("lost_time_markers");
+    expect_pattern("lost_time_markers", "R0 S0 R0 S0 R0");
+  endtask
+
+  // Random overflows under random back-pressure. The refill of the output
+  // stage is not timed by the model, so the places are worked out from the
+  // records that came out, whose runs are checked against the records sent.
+  int random_places_moved = 0;
+  int random_syncs_dropped = 0;
+  int random_counts_above_one = 0;
+  int random_counts_on_runs = 0;
+
+  task automatic lost_random_round(int round);
+    string name = $sformatf("lost_random round %0d", round);
+    int    syncs = 0;
+    stamp = $urandom;
+    fill(1'b0);
+    draining      = 1'b1;
+    ready_percent = ($urandom_range(1) == 0) ? $urandom_range(12, 2) : $urandom_range(60, 30);
+
+    repeat (500) begin
+      int pick = $urandom_range(99);
+      if (pick < 20 && syncs < 120) begin
+        send_sync(sync_delta());
+        syncs++;
+      end else if (pick < 40) begin
+        send_time_marker();
+        stamp++;
+      end else if (pick < 75) begin
+        send_hit($urandom_range(4, 1), $urandom_range(8, 1));
+      end else if (pick < 85) begin
+        send_run($urandom_range(200, 1), $urandom_range(20, 1), 3);
+      end else begin
+        tick();
+      end
+    end
+    ready_percent = 75;
+    drain();
+
+    check_lost(name, received);
+    `NBK_CHECK_EQ(drop_pulses, traced_drops, $sformatf("%s: BUFFER_DROP events", name));
+    `NBK_CHECK_EQ(saturated_pulses, traced_saturations, $sformatf("%s: RUN_SATURATED events", name));
+    random_places_moved += places_moved;
+    random_syncs_dropped += syncs_dropped;
+    foreach (lost_expected[j]) begin
+      if (lost_expected[j] > 1) random_counts_above_one++;
+      if (lost_expected[j] != 0 && is_buffer_run(received[j])) random_counts_on_runs++;
+    end
+  endtask
+
+  task automatic lost_random();
+    for (int round = 0; round < 6; round++) lost_random_round(round);
+    `NBK_CHECK(random_syncs_dropped > 0, "lost_random: no sync marker dropped");
+    `NBK_CHECK(random_places_moved > 0, "lost_random: newest place never moved");
+    `NBK_CHECK(random_counts_above_one > 0, "lost_random: no place with more than one marker");
+    `NBK_CHECK(random_counts_on_runs > 0, "lost_random: no place on a buffer run");
+    $display("lost_random: %0d sync markers dropped, %0d moves, %0d counts above 1, %0d on runs",
+             random_syncs_dropped, random_places_moved, random_counts_above_one,
+             random_counts_on_runs);
+  endtask
+
   string test_name = "fold_run";
 
   initial begin
@@ -606,6 +1037,13 @@ module nbk_buffer_tb;
       "epoch_below": epoch_below();
       "epoch_channel_run": epoch_channel_run();
       "marker_keeps_run": marker_keeps_run();
+      "lost_run": lost_run();
+      "lost_last": lost_last();
+      "lost_counts": lost_counts();
+      "lost_discard": lost_discard();
+      "lost_places": lost_places();
+      "lost_time_markers": lost_time_markers();
+      "lost_random": lost_random();
       default: `NBK_ERROR($sformatf("unknown test %s", test_name));
     endcase
 

@@ -1,4 +1,5 @@
-# Hit buffer overflow against a model of the buffer run
+# Hit buffer overflow against a model of the buffer run and of the places of
+# dropped sync markers
 
 BENCHES += buffer_tb
 BENCH_buffer_tb_F := dv/buffer/nbk_buffer_tb.f
@@ -24,3 +25,31 @@ TEST_buffer_epoch_channel_run_ARGS := +seed=24 +test=epoch_channel_run +timeout=
 TESTS += buffer_marker_keeps_run
 TEST_buffer_marker_keeps_run_BENCH := buffer_tb
 TEST_buffer_marker_keeps_run_ARGS := +seed=25 +test=marker_keeps_run +timeout=200000
+
+TESTS += buffer_lost_run
+TEST_buffer_lost_run_BENCH := buffer_tb
+TEST_buffer_lost_run_ARGS := +seed=26 +test=lost_run +timeout=200000
+
+TESTS += buffer_lost_last
+TEST_buffer_lost_last_BENCH := buffer_tb
+TEST_buffer_lost_last_ARGS := +seed=27 +test=lost_last +timeout=200000
+
+TESTS += buffer_lost_counts
+TEST_buffer_lost_counts_BENCH := buffer_tb
+TEST_buffer_lost_counts_ARGS := +seed=28 +test=lost_counts +timeout=200000
+
+TESTS += buffer_lost_discard
+TEST_buffer_lost_discard_BENCH := buffer_tb
+TEST_buffer_lost_discard_ARGS := +seed=29 +test=lost_discard +timeout=200000
+
+TESTS += buffer_lost_places
+TEST_buffer_lost_places_BENCH := buffer_tb
+TEST_buffer_lost_places_ARGS := +seed=30 +test=lost_places +timeout=200000
+
+TESTS += buffer_lost_time_markers
+TEST_buffer_lost_time_markers_BENCH := buffer_tb
+TEST_buffer_lost_time_markers_ARGS := +seed=31 +test=lost_time_markers +timeout=200000
+
+TESTS += buffer_lost_random
+TEST_buffer_lost_random_BENCH := buffer_tb
+TEST_buffer_lost_random_ARGS := +seed=32 +test=lost_random +timeout=400000
