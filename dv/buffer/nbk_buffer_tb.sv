@@ -67,6 +67,7 @@ module nbk_buffer_tb;
   int                   reads_wanted = 0;
   int                   cycle = 0;
   int                   sent_cycle      [$];
+  int                   sent_era        [$];
   int                   received_cycle  [$];
   logic [NBK_LOST_W-1:0] received_lost  [$];
   logic [          1:0] phase_epoch = 2'd0;
@@ -126,6 +127,7 @@ module nbk_buffer_tb;
     logic [31:0] first;
     logic [31:0] last;
     logic [1:0]  epoch;
+    int          era;
     longint      count;
     bit          other_epoch;
     bit          saturated;
@@ -142,11 +144,12 @@ module nbk_buffer_tb;
     return 1;
   endfunction
 
-  function automatic run_t open_run(logic [63:0] data);
+  function automatic run_t open_run(logic [63:0] data, int era);
     run_t run;
     run.first       = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
     run.last        = item_last(data);
     run.epoch       = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+    run.era         = era;
     run.count       = item_count(data);
     run.other_epoch = 1'b0;
     run.saturated   = 1'b0;
@@ -154,10 +157,12 @@ module nbk_buffer_tb;
   endfunction
 
   // A record of a later epoch has a stamp of another time base, so it
-  // saturates the span whatever its stamp. Returns 1 when the run saturates.
-  function automatic bit join_run(ref run_t run, input logic [63:0] data);
+  // saturates the span whatever its stamp. We compare syncs sent rather than
+  // the two epoch bits, which repeat after four syncs. Returns 1 when the
+  // run saturates.
+  function automatic bit join_run(ref run_t run, input logic [63:0] data, input int era);
     bit was_saturated = run.saturated;
-    if (data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] != run.epoch) run.other_epoch = 1'b1;
+    if (era != run.era) run.other_epoch = 1'b1;
     else if (int'(item_last(data) - run.last) > 0) run.last = item_last(data);
     run.count += item_count(data);
     run.saturated = run.other_epoch || (run.last - run.first) > 32'(SPAN_MAX) ||
@@ -185,8 +190,8 @@ module nbk_buffer_tb;
     bit   open = 1'b0;
     for (int i = first_index; i < end_index; i++) begin
       if (!starts_item(sent[i])) continue;
-      if (!open) run = open_run(sent[i]);
-      else void'(join_run(run, sent[i]));
+      if (!open) run = open_run(sent[i], sent_era[i]);
+      else void'(join_run(run, sent[i], sent_era[i]));
       open = 1'b1;
     end
     saturated = run.saturated;
@@ -223,6 +228,7 @@ module nbk_buffer_tb;
     in_data  = data;
     sent.push_back(data);
     sent_cycle.push_back(cycle);
+    sent_era.push_back(sync_sequence);
   endtask
 
   task automatic send_hit(int samples, int step = 2);
@@ -256,6 +262,7 @@ module nbk_buffer_tb;
   task automatic fill(bit with_runs);
     sent.delete();
     sent_cycle.delete();
+    sent_era.delete();
     received.delete();
     received_cycle.delete();
     received_lost.delete();
@@ -405,8 +412,8 @@ module nbk_buffer_tb;
         take = !pending && bank_free(taken - read) > NBK_BUFFER_RESERVED;
         if (!take) begin
           drops++;
-          if (!pending) run = open_run(data);
-          else if (join_run(run, data)) saturations++;
+          if (!pending) run = open_run(data, sent_era[i]);
+          else if (join_run(run, data, sent_era[i])) saturations++;
           pending = 1'b1;
         end
       end
@@ -472,6 +479,14 @@ module nbk_buffer_tb;
     int waiting[$];
     int last_out = -1;
     bit item_taken = 1'b0;
+    bit seen[logic [63:0]];
+
+    // Records are told apart by value alone
+    foreach (sent[i]) begin
+      `NBK_CHECK(!seen.exists(sent[i]), $sformatf(
+                 "%s: record %0d sent twice in one phase, the trace cannot tell them apart", name, i));
+      seen[sent[i]] = 1'b1;
+    end
 
     place_of.delete();
     traced_drops       = 0;
@@ -806,6 +821,23 @@ module nbk_buffer_tb;
     check_last_run("epoch_channel_run", epoch, first, SPAN_MAX, 10);
   endtask
 
+  // Four dropped syncs bring the epoch bits back to the run's own, and the
+  // hits after them are still of a later epoch
+  task automatic epoch_wrap();
+    logic [ 1:0] epoch;
+    logic [31:0] first;
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (3) send_hit(1);
+    repeat (4) send_sync(1);
+    repeat (2) send_hit(1);
+    drain();
+    check_held_phase("epoch_wrap");
+    check_last_run("epoch_wrap", epoch, first, SPAN_MAX, 5);
+    expect_pattern("epoch_wrap", "R0 S0 R0 S0 R4");
+  endtask
+
   // 30 hits, a dropped time marker and 50 more hits make one run of 80
   task automatic marker_keeps_run();
     logic [ 1:0] epoch;
@@ -824,9 +856,9 @@ module nbk_buffer_tb;
 
   // Dropped sync markers, with the output held
 
+  // Forward jumps keep every record of a phase distinct
   function automatic int sync_delta();
-    int delta = int'($urandom_range(2000)) - 1000;
-    return (delta == 0) ? 1 : delta;
+    return int'($urandom_range(1000, 1));
   endfunction
 
   task automatic lost_run();
@@ -1037,6 +1069,7 @@ module nbk_buffer_tb;
       "epoch_below": epoch_below();
       "epoch_channel_run": epoch_channel_run();
       "marker_keeps_run": marker_keeps_run();
+      "epoch_wrap": epoch_wrap();
       "lost_run": lost_run();
       "lost_last": lost_last();
       "lost_counts": lost_counts();

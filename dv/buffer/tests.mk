@@ -26,6 +26,11 @@ TESTS += buffer_marker_keeps_run
 TEST_buffer_marker_keeps_run_BENCH := buffer_tb
 TEST_buffer_marker_keeps_run_ARGS := +seed=25 +test=marker_keeps_run +timeout=200000
 
+TESTS += buffer_epoch_wrap
+TEST_buffer_epoch_wrap_BENCH := buffer_tb
+TEST_buffer_epoch_wrap_ARGS := +seed=33 +test=epoch_wrap +timeout=200000
+TEST_buffer_epoch_wrap_XFAIL := a run pending over four syncs keeps its span when it takes a record whose epoch bits equal its own
+
 TESTS += buffer_lost_run
 TEST_buffer_lost_run_BENCH := buffer_tb
 TEST_buffer_lost_run_ARGS := +seed=26 +test=lost_run +timeout=200000
