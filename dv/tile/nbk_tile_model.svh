@@ -236,6 +236,20 @@ class nbk_tile_model;
   // buffer_slack cycles of other packets allowed ahead of a record's departure
   bit buffer_checked = 0;
   int buffer_slack = 5000;
+
+  // Output held by the far end's XOFF, from the cycle the controller set it
+  // to the cycle it sent XON, with the records the matcher sent meanwhile
+  // before it stopped reading. The specification does not give that count,
+  // so a test that holds the output sets it.
+  longint hold_from [MAX_CHIPS];
+  longint hold_to [MAX_CHIPS];
+  int hold_reads [MAX_CHIPS];
+
+  // Epochs whose sync marker the full buffer dropped in this window. The
+  // controller sees no marker there, so the records of such an epoch follow
+  // those of the epoch before it.
+  bit sync_dropped [MAX_CHIPS][4];
+
   int buf_drops [MAX_CHIPS];
   int stale_records [MAX_CHIPS];
 
@@ -244,6 +258,9 @@ class nbk_tile_model;
     sync_guard = 3000;
     for (int k = 0; k < chips; k++) begin
       depth[k] = 0;
+      hold_from[k] = -1;
+      hold_to[k] = -1;
+      hold_reads[k] = 0;
       parent_of[k] = -1;
       parent_port_of[k] = 0;
       reset_chip(k, 0);
@@ -486,6 +503,9 @@ class nbk_tile_model;
       loss_from[k] = -1;
       loss_to[k] = -1;
       flagged_summaries[k] = 0;
+      hold_from[k] = -1;
+      hold_to[k] = -1;
+      hold_reads[k] = 0;
       foreach (error_events[k][c]) begin
         error_events[k][c] = 0;
         foreach (error_sources[k][c][s]) error_sources[k][c][s] = 0;
@@ -1387,6 +1407,9 @@ class nbk_tile_model;
     longint decide_hi;
     longint leave_lo;
     longint leave_hi;
+    bit hold_back;         // decided only after the held output was released
+    int hold_passed;       // sent records passed on during the hold, up to this one
+    int hold_after;        // sent records held back, up to this one
   } buffered_t;
 
   function bit in_trigger_window(int k, hit_t h, ref trig_state_t ts [$]);
@@ -1406,6 +1429,9 @@ class nbk_tile_model;
   // Merge order within a cycle: drop runs, then hits by fine time and channel
   static const int PLACE_SCALE = 512;
   static const int BUFFER_RUN_SOURCE = 63;
+  // XOFF or XON reaches the chip's transmitter within a character, a started
+  // group, the link and the receiver
+  static const int HOLD_EFFECT_CYCLES = 400;
 
   function void buffer_add(int k, int readout, hit_t h, longint lo, longint hi,
                            ref trig_state_t ts [$], ref buffered_t held [$]);
@@ -1428,6 +1454,36 @@ class nbk_tile_model;
       cost = held[n - 1].sent ? longint'(400 * (depth[k] + 1) * held[n - 1].entries) : 2;
       if (held[n - 1].decide_lo + 1 > b.decide_lo) b.decide_lo = held[n - 1].decide_lo + 1;
       if (held[n - 1].decide_hi + cost > b.decide_hi) b.decide_hi = held[n - 1].decide_hi + cost;
+    end
+    b.hold_back = 0;
+    b.hold_passed = (n > 0) ? held[n - 1].hold_passed : 0;
+    b.hold_after = (n > 0) ? held[n - 1].hold_after : 0;
+    if (hold_from[k] >= 0 && b.decide_hi >= hold_from[k]) begin
+      automatic bit behind = n > 0 && held[n - 1].hold_back;
+      if (!behind && hold_to[k] >= 0 && b.decide_lo > hold_to[k] + HOLD_EFFECT_CYCLES) begin
+        // Decided after the hold, with nothing held back ahead of it
+      end else if (b.decide_lo < hold_from[k] + HOLD_EFFECT_CYCLES) begin
+        fail($sformatf("model: chip %0d record at cycle %0d may be decided before or after its output is held",
+                       k, h.when));
+      end else if (behind || b.hold_passed + (b.sent ? 1 : 0) > hold_reads[k]) begin
+        // After XON one packet starts per packet time. The router may take the
+        // next packet while one is on the line, so two records may go early.
+        automatic longint per = longint'(400 * (depth[k] + 1));
+        automatic longint first = hold_to[k] + longint'(NBK_CLOCKS_PER_PACKET) *
+                                  longint'((b.hold_after > 2) ? b.hold_after - 2 : 0);
+        automatic longint last = hold_to[k] + HOLD_EFFECT_CYCLES +
+                                 per * longint'(hold_reads[k] + b.hold_after + 1);
+        if (hold_to[k] < 0)
+          fail($sformatf("model: chip %0d output held with no XON noted", k));
+        b.hold_back = 1;
+        if (first > b.decide_lo) b.decide_lo = first;
+        if (b.decide_lo + 16 + (hi - lo) + buffer_slack > b.decide_hi)
+          b.decide_hi = b.decide_lo + 16 + (hi - lo) + buffer_slack;
+        if (last > b.decide_hi) b.decide_hi = last;
+        if (b.sent) b.hold_after++;
+      end else if (b.sent) begin
+        b.hold_passed++;
+      end
     end
     if (n < HELD_OUTSIDE) begin
       b.leave_lo = lo;
@@ -1493,6 +1549,7 @@ class nbk_tile_model;
     longint run_lo = 0;
     longint run_hi = 0;
     bit dropped [int];
+    foreach (sync_dropped[k][e]) sync_dropped[k][e] = 0;
 
     order = hits;
     foreach (order[i])
@@ -1568,6 +1625,8 @@ class nbk_tile_model;
           buffer_add(k, readout, h, lo, hi, ts, held);
         end else if (free_max <= 0) begin
           dropped[h.marker] = 1;
+          if (markers[h.marker].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SYNC_MARKER)
+            sync_dropped[k][markers[h.marker].bits[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO]] = 1;
           buf_drops[k]++;
           count_error(k, NBK_ERR_BUFFER_DROP, 0);
         end else begin
@@ -2142,6 +2201,19 @@ class nbk_tile_model;
     return backed_up;
   endfunction
 
+  // A record of epoch `expected` may follow the sync marker of epoch `seen`
+  // when only dropped sync markers lie between them
+  function bit epoch_follows(int k, int seen, int expected);
+    int e = seen;
+    if (expected == seen) return 1;
+    for (int step = 1; step < 4; step++) begin
+      e = (e + 1) % 4;
+      if (!sync_dropped[k][e]) return 0;
+      if (e == expected) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit same_packet(record_t a, record_t b);
     return a.kind == b.kind && a.bits == b.bits;
   endfunction
@@ -2298,9 +2370,10 @@ class nbk_tile_model;
           if (pending.exists(key) && pending[key] > 0) begin
             pending[key]--;
             checked++;
-            check(epoch_of[key] == epoch,
+            check(epoch_follows(k, epoch, epoch_of[key]),
                   $sformatf("%s: chip %0d drop run of epoch %0d seen in epoch %0d: %s", what, k,
                             epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+            if (epoch_follows(k, epoch, epoch_of[key])) epoch = epoch_of[key];
             check_rebuilt_stamp(k, what, first, stamp_of[key], r);
           end else begin
             fail($sformatf("%s: chip %0d unexpected drop run: %s", what, k,
@@ -2385,9 +2458,10 @@ class nbk_tile_model;
         if (pending.exists(key) && pending[key] > 0) begin
           pending[key]--;
           checked++;
-          check(epoch_of[key] == epoch,
+          check(epoch_follows(k, epoch, epoch_of[key]),
                 $sformatf("%s: chip %0d hit of epoch %0d seen in epoch %0d: %s", what, k,
                           epoch_of[key], epoch, packet_str(r.kind, r.bits)));
+          if (epoch_follows(k, epoch, epoch_of[key])) epoch = epoch_of[key];
           check_rebuilt_stamp(k, what, stamp, stamp_of[key], r);
           if (r.kind == NBK_KIND_TAG) last_hit_index[trig_of[key]] = i;
         end else begin
