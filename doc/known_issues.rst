@@ -368,6 +368,20 @@ test reaches.
        summary's arrival by their own figure, a number of packet times past
        ``T + POST + L + PRE + G``.
      - The specification gives no latency for a summary.
+   * - ``buffer_epoch_wrap`` fails and is listed as a known failure. A
+       buffer run pending over four syncs keeps its span when it takes a
+       record whose two epoch bits equal its own, although that record is of
+       a later epoch.
+     - The hit buffer compares the epoch bits only, which repeat after four
+       syncs. It needs four sync markers dropped into one run.
+   * - ``tile_lost_summaries`` gives the tile model the number of records
+       the root's matcher sends while its output is held, counted from the
+       chip's own stream, and checks only that it lies between 0 and 8.
+     - The specification does not give that number, and the model needs it
+       to place the buffer's entries during the hold.
+   * - After a dropped sync marker the tile model reads the fine-time format
+       of the records that follow from the last sync marker it saw.
+     - A dropped sync that also changed ``MODE.fine`` is not tested.
    * - A buffer run in a stale epoch is not tested.
      - ``tile_markers_stale`` covers a channel drop run only.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over

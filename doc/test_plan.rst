@@ -123,6 +123,18 @@ whether a point was reached and by which tests.
        ``cg_error_class.class_code.run_saturated``
      - ``tile_overflow_stream``, ``tile_overflow_combined``,
        ``tile_overflow_saturate``
+   * - sync markers dropped by the full hit buffer: a place after a pending
+       run or after the last record written, several markers at one place,
+       two and five places, a count that saturates, and markers that pass
+       the matcher together or end the count of syncs beyond three
+     - ``c_lost_place_at_run``, ``c_lost_place_after_record``,
+       ``c_lost_place_shared``, ``c_lost_places_two``,
+       ``c_lost_place_moved``, ``c_lost_count_saturated``,
+       ``c_lost_place_read``, ``c_markers_passed_together``,
+       ``c_markers_passed_clear_skip``
+     - ``tile_lost_summaries``, ``tile_lost_marker_pair``,
+       ``tile_lost_discard``, ``tile_stale_six_syncs``,
+       ``tile_stale_two_places``, the ``buffer_lost_*`` tests
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,

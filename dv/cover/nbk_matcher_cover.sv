@@ -40,3 +40,38 @@ bind nbk_matcher_table nbk_matcher_table_cover u_matcher_table_cover (
     .s_trig_time(s_trig_time),
     .s_trig_age (s_trig_age)
 );
+
+// Functional cover points of sync markers passing the matcher
+module nbk_matcher_epochs_cover (
+    input logic       clk,
+    input logic       rst,
+    input logic [4:0] markers_passed,
+    input logic [2:0] skip,
+    input logic [1:0] pending
+);
+
+  // Cycles before the first reset hold power-up state and reach nothing
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+  wire active = reset_seen && !rst;
+
+  // Markers the buffer dropped pass with one record
+  c_markers_passed_together :
+  cover property (@(posedge clk) disable iff (!active) markers_passed > 5'd1 && pending != 2'd0);
+
+  c_markers_passed_clear_skip :
+  cover property (@(posedge clk) disable iff (!active)
+      skip != 3'd0 && {2'd0, skip} < markers_passed);
+
+endmodule
+
+bind nbk_matcher_epochs nbk_matcher_epochs_cover u_matcher_epochs_cover (
+    .clk           (clk),
+    .rst           (rst),
+    .markers_passed(markers_passed),
+    .skip          (skip_reg),
+    .pending       (pending_reg)
+);
