@@ -146,10 +146,10 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing, at 7a600d9 | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), 1,552 s of processor time; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | records per hit packet on the root port, the same run with `MODE.delta` on, at 7a600d9 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31, at 65cb918 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 488 to 616 s of processor time a run | `make burst-target` |
-| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at b9a30a3 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
-| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at b9a30a3 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
-| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at b9a30a3 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
-| 19-hop route on the 2 x 10 tile at the reset hop limit (31), at b9a30a3 | every packet delivered, a looping route killed and counted | passes: every chip's records matched, 5 hop kills predicted and counted, 377 s of processor time | `make route-target` (`tile_long_route`) |
+| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at 7a600d9 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
+| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at 7a600d9 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
+| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at 7a600d9 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
+| 19-hop route on the 2 x 10 tile at the reset hop limit (31), at 7a600d9 | every packet delivered, a looping route killed and counted | passes: every chip's records matched, 5 hop kills predicted and counted, 438 s of processor time | `make route-target` (`tile_long_route`) |
 
 ## Documents
 
