@@ -9,6 +9,7 @@ module nbk_matcher_tb;
   localparam integer TRIG_SPACING = 200;
   localparam integer RESOLVE_CYCLES = 16;
   localparam integer ON_TIME_SLACK = 64;
+  localparam integer DUE_SLACK = 256;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -29,6 +30,7 @@ module nbk_matcher_tb;
   logic                  rec_valid = 1'b0;
   logic                  rec_ready;
   logic [          63:0] rec_data = '0;
+  logic [NBK_LOST_W-1:0] rec_lost = '0;
   logic                  oldest_valid = 1'b0;
   logic [          31:0] oldest_stamp = '0;
   logic [           1:0] oldest_epoch = '0;
@@ -60,6 +62,7 @@ module nbk_matcher_tb;
       .s_rec_valid        (rec_valid),
       .s_rec_ready        (rec_ready),
       .s_rec_data         (rec_data),
+      .s_rec_lost         (rec_lost),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -81,11 +84,17 @@ module nbk_matcher_tb;
   nbk_tb_watchdog #(.DEFAULT_CYCLES(400000)) watchdog (.clk(clk));
 
   // Stream records, in buffer order
+  // A sync marker's place is its load time, every other record's its stamp.
+  // lost counts the sync markers dropped right after the record.
   typedef struct {
     logic [63:0] data;
     int epoch;
     longint release_cycle;
     bit emitted;
+    logic [31:0] place;
+    int lost;
+    bit stale;
+    longint read_cycle;
   } record_t;
 
   record_t records  [$];
@@ -103,6 +112,7 @@ module nbk_matcher_tb;
     longint present_cycle;
     bit summarized;
     longint summary_cycle;
+    longint due_cycle;
   } trigger_t;
 
   typedef struct {
@@ -164,6 +174,13 @@ module nbk_matcher_tb;
   // its transit, and its time is the arrival less age and transit, so trigger
   // times lie in random order over L
   int                 arrival_lead = -1;
+  // With a slack, a summary must leave within that many cycles once the
+  // decided time is past T + POST
+  int                 due_slack = 0;
+  // Records wait in the buffer until this cycle
+  longint             records_held_until = 0;
+  // Share of syncs in lost_random whose marker the buffer drops
+  int                 lost_percent = 0;
 
   // Observed totals
   int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
@@ -189,6 +206,12 @@ module nbk_matcher_tb;
   int runs_emitted = 0, markers_emitted = 0;
   int flagged_emitted = 0, most_waiting = 0;
   int fine_tagged = 0, fine_continued = 0, fine_untagged = 0, coarse_tagged_later = 0;
+  // Dropped sync markers and stale records
+  int model_stale = 0, lost_made = 0, lost_refused = 0, due_summaries = 0;
+  int marker_carriers = 0, next_carriers = 0, multi_carriers = 0;
+  int                    last_carrier = -1;
+  bit                    rec_taken = 1'b0;
+  int                    stale_of_epoch  [int];
   int                    fine_by_q       [4] = '{0, 0, 0, 0};
   // What the matcher sent: hit events by record, hit counts of summaries by ID
   logic [           1:0] left_kind       [int];
@@ -343,7 +366,8 @@ module nbk_matcher_tb;
     kind = NBK_KIND_CTRL;
     case (data[NBK_REC_KIND_HI:NBK_REC_KIND_LO])
       NBK_REC_HIT: begin
-        tag = tag_of(index, multi);
+        multi = 1'b0;
+        tag   = records[index].stale ? -1 : tag_of(index, multi);
         if (readout == NBK_READOUT_TRIGGERED && tag < 0) return 1'b0;
         kind = (tag < 0) ? NBK_KIND_HIT : NBK_KIND_TAG;
         // With fine time only sample 0 of a tagged hit leaves tagged
@@ -393,6 +417,10 @@ module nbk_matcher_tb;
     item.epoch         = epoch_count;
     item.release_cycle = release_cycle;
     item.emitted       = 1'b0;
+    item.place         = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+    item.lost          = 0;
+    item.stale         = 1'b0;
+    item.read_cycle    = -1;
     if (pending.size() > 0 && records[pending[$]].release_cycle > release_cycle)
       item.release_cycle = records[pending[$]].release_cycle;
     records.push_back(item);
@@ -482,11 +510,19 @@ module nbk_matcher_tb;
     t_end = to_base(accepted[owner].time_value, accepted[owner].epoch, epoch_count) + 32'(post);
     if (!decidable(t_end, epoch_count)) return 1;
     foreach (pending[i])
-    if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER && !decidable_after(pending[i], t_end)) return 1;
+    if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER && !will_be_stale(pending[i]) &&
+        !decidable_after(pending[i], t_end))
+      return 1;
     foreach (buffered[i])
-    if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER && !decidable_after(buffered[i], t_end))
+    if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER && !will_be_stale(buffered[i]) &&
+        !decidable_after(buffered[i], t_end))
       return 1;
     return 2;
+  endfunction
+
+  // Four syncs since the record's epoch, so the matcher no longer holds all their deltas
+  function automatic bit will_be_stale(int index);
+    return epoch_count - records[index].epoch >= 4;
   endfunction
 
   // True when the record's stamp is newer than value (current base)
@@ -566,6 +602,7 @@ module nbk_matcher_tb;
       item.present_cycle = cycle - RESOLVE_CYCLES;
       item.summarized    = 1'b0;
       item.summary_cycle = 0;
+      item.due_cycle     = -1;
       accepted.push_back(item);
       slot_owner[slot] = accepted.size() - 1;
       model_accepted++;
@@ -625,6 +662,7 @@ module nbk_matcher_tb;
     end
     accepted[owner].summarized    = 1'b1;
     accepted[owner].summary_cycle = cycle;
+    if (due_slack > 0) due_summaries++;
     summary_hits[id]              = int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]);
     begin
       logic [31:0] t_end = to_base(
@@ -643,7 +681,9 @@ module nbk_matcher_tb;
     drops = 0;
     for (int i = records.size() - 1; i >= 0; i--) begin
       logic [1:0] kind = kind_of(i);
-      if (kind == NBK_REC_HIT) begin
+      if (records[i].stale) begin
+        // decided as matching no trigger
+      end else if (kind == NBK_REC_HIT) begin
         bit multi;
         if (tag_of(i, multi) == owner) begin
           if (count_samples || records[i].data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] == 0) hits++;
@@ -720,7 +760,7 @@ module nbk_matcher_tb;
           coarse_tagged_later++;
         end
       end
-      if (readout != NBK_READOUT_STREAM) begin
+      if (readout != NBK_READOUT_STREAM && !records[index].stale) begin
         logic [1:0] record_kind = kind_of(index);
         if (record_kind == NBK_REC_HIT)
           `NBK_CHECK(decidable(stamp_of(index), records[index].epoch), $sformatf(
@@ -783,7 +823,13 @@ module nbk_matcher_tb;
     held_kind = evt_kind;
     held_body = evt_body;
 
-    if (rec_valid && rec_ready === 1'b1) read_back.push_back(buffered.pop_front());
+    rec_taken = rec_valid && rec_ready === 1'b1;
+    if (rec_taken) begin
+      int index = buffered.pop_front();
+      records[index].read_cycle = cycle;
+      if (counted_record(index) && will_be_stale(index)) mark_stale(index);
+      read_back.push_back(index);
+    end
 
     if (evt_valid === 1'b1 && evt_ready) begin
       logic [63:0] packet = '0;
@@ -799,13 +845,120 @@ module nbk_matcher_tb;
     if (evt_valid !== 1'b0 && evt_valid !== 1'b1 && !rst) `NBK_ERROR("m_evt_valid unknown");
   endtask
 
-  // One cycle of stimulus
-  task automatic advance(bit do_sync, logic [31:0] jump);
+  // Stale records
+  function automatic bit counted_record(int index);
+    return kind_of(index) == NBK_REC_HIT || kind_of(index) == NBK_REC_RUN;
+  endfunction
+
+  function automatic logic [31:0] last_stamp(int index);
+    return kind_of(index) == NBK_REC_RUN ? run_last(index) : stamp_of(index);
+  endfunction
+
+  function automatic void mark_stale(int index);
+    records[index].stale = 1'b1;
+    if (readout != NBK_READOUT_STREAM) model_stale++;
+    if (!stale_of_epoch.exists(records[index].epoch)) stale_of_epoch[records[index].epoch] = 0;
+    stale_of_epoch[records[index].epoch]++;
+  endfunction
+
+  // At the load of a fourth pending sync, records of the oldest epoch that the
+  // matcher has read but not decided become stale. A record close to its
+  // decision could go either way, so the stimulus must keep clear of that.
+  function automatic void stale_at_load();
+    int oldest = epoch_count + 1 - 4;
+    foreach (read_back[i]) begin
+      int index = read_back[i];
+      if (!counted_record(index) || records[index].stale || records[index].epoch != oldest)
+        continue;
+      if (!decidable(last_stamp(index), oldest)) mark_stale(index);
+      else if (!decidable(last_stamp(index) + 32'd32, oldest) || cycle - records[index].read_cycle < 32)
+        `NBK_ERROR($sformatf("record %0d is at its decision when a fourth sync loads", index));
+    end
+  endfunction
+
+  // The buffer drops the marker of the sync just loaded. Its place is right
+  // after the last record written, so that record carries it. A record
+  // already offered to the matcher cannot take it, and then the marker stays.
+  function automatic bit drop_marker_after();
+    int carrier = -1;
+    if (pending.size() > 0) carrier = pending[$];
+    else if (buffered.size() > 1 || (buffered.size() == 1 && !(rec_valid && !rec_taken)))
+      carrier = buffered[$];
+    if (carrier < 0) return 1'b0;
+    if (records[carrier].lost < 15) records[carrier].lost++;
+    if (kind_of(carrier) == NBK_REC_SYNC_MARKER) marker_carriers++;
+    if (records[carrier].lost == 2) multi_carriers++;
+    last_carrier = carrier;
+    return 1'b1;
+  endfunction
+
+  function automatic bit marker_last();
+    return pending.size() > 0 && kind_of(pending[$]) == NBK_REC_SYNC_MARKER &&
+        records[pending[$]].lost == 0;
+  endfunction
+
+  // The previous sync marker, just before the new one in the stream, is
+  // dropped at the place of a discarded run whose entry the new marker
+  // takes, so the new marker carries it
+  function automatic void drop_marker_before();
+    pending.delete(pending.size() - 2);
+    records[pending[$]].lost = 1;
+    next_carriers++;
+    last_carrier = pending[$];
+  endfunction
+
+  // Summaries due by the retirement rule
+  task automatic check_due();
+    logic [31:0] first = '0;
+    bit          unread = 1'b0;
+    if (due_slack <= 0) return;
+    if (buffered.size() > 0) begin
+      unread = 1'b1;
+      first  = to_base(records[buffered[0]].place, records[buffered[0]].epoch, epoch_count);
+    end else if (pending.size() > 0) begin
+      unread = 1'b1;
+      first  = to_base(records[pending[0]].place, records[pending[0]].epoch, epoch_count);
+    end
+    // A record read but not yet decidable holds the decided time at its stamp
+    foreach (read_back[i]) begin
+      int index = read_back[i];
+      if (!counted_record(index) || records[index].stale ||
+          decidable(last_stamp(index), records[index].epoch))
+        continue;
+      if (!unread || signed_diff(to_base(stamp_of(index), records[index].epoch, epoch_count), first) < 0)
+        first = to_base(stamp_of(index), records[index].epoch, epoch_count);
+      unread = 1'b1;
+    end
+    foreach (accepted[k]) begin
+      logic [31:0] t_end;
+      if (accepted[k].summarized) continue;
+      if (cycle >= hold_start && cycle < hold_end) begin
+        accepted[k].due_cycle = -1;
+        continue;
+      end
+      if (accepted[k].due_cycle >= 0) begin
+        if (cycle == accepted[k].due_cycle + due_slack)
+          `NBK_ERROR($sformatf(
+                     "no summary of trigger %0d %0d cycles after the decided time passed T + POST",
+                     accepted[k].id, due_slack));
+        continue;
+      end
+      t_end = to_base(accepted[k].time_value, accepted[k].epoch, epoch_count) + 32'(post);
+      if (decidable(t_end, epoch_count) && signed_diff(now - 32'(HORIZON), t_end) > 0 &&
+          (!unread || signed_diff(first, t_end) > 0))
+        accepted[k].due_cycle = cycle;
+    end
+  endtask
+
+  // One cycle of stimulus. lose 1 drops the sync marker after the last
+  // record, lose 2 drops the previous sync marker into this one.
+  task automatic advance(bit do_sync, logic [31:0] jump, int lose = 0);
     cycle++;
     trig_valid <= 1'b0;
     sync_load  <= 1'b0;
 
     if (do_sync) begin
+      stale_at_load();
       epoch_count++;
       sync_sequence++;
       delta_of[epoch_count] = jump;
@@ -819,7 +972,19 @@ module nbk_matcher_tb;
         data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = 2'(epoch_count);
         data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = jump;
         data[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO]     = 7'(sync_sequence);
-        push_record(data, cycle + HORIZON);
+        if (lose == 2 && !marker_last()) lose = 1;
+        if (lose == 1 && drop_marker_after()) begin
+          lost_made++;
+        end else begin
+          push_record(data, cycle + HORIZON);
+          records[$].place = now + 32'd1 + jump;
+          if (lose == 2) begin
+            drop_marker_before();
+            lost_made++;
+          end else if (lose == 1) begin
+            lost_refused++;
+          end
+        end
       end
     end else begin
       now <= now + 32'd1;
@@ -887,9 +1052,14 @@ module nbk_matcher_tb;
 
     if (buffered.size() == 0) rec_valid <= 1'b0;
     else if (rec_valid && rec_ready !== 1'b1) rec_valid <= 1'b1;
-    else if ($urandom_range(99) < bubble_percent) rec_valid <= 1'b0;
+    else if (cycle < records_held_until || $urandom_range(99) < bubble_percent) rec_valid <= 1'b0;
     else rec_valid <= 1'b1;
-    if (buffered.size() > 0) rec_data <= records[buffered[0]].data;
+    if (buffered.size() > 0) begin
+      rec_data <= records[buffered[0]].data;
+      rec_lost <= NBK_LOST_W'(records[buffered[0]].lost);
+    end else begin
+      rec_lost <= '0;
+    end
   endtask
 
   task automatic drive_ready();
@@ -898,10 +1068,11 @@ module nbk_matcher_tb;
   endtask
 
   // One clock of the whole environment
-  task automatic step(bit stimulus_on, bit do_sync = 1'b0, logic [31:0] jump = '0);
+  task automatic step(bit stimulus_on, bit do_sync = 1'b0, logic [31:0] jump = '0, int lose = 0);
     @(posedge clk);
     observe();
-    advance(do_sync, jump);
+    check_due();
+    advance(do_sync, jump, lose);
     #1;
     make_stimulus(stimulus_on);
     drive_records();
@@ -937,7 +1108,7 @@ module nbk_matcher_tb;
     `NBK_CHECK_EQ(pulse_late, model_late, "late pulses");
     `NBK_CHECK_EQ(pulse_busy, model_busy, "busy pulses");
     `NBK_CHECK_EQ(pulse_missed, model_missed, "missed pulses");
-    `NBK_CHECK_EQ(pulse_stale, 0, "stale pulses");
+    `NBK_CHECK_EQ(pulse_stale, model_stale, "stale pulses");
     $display(
         "%s: %0d records, %0d hits out (%0d tagged, %0d multi), %0d runs, %0d markers, %0d summaries",
         test_name, records.size(), hits_emitted, tagged_emitted, multi_emitted, runs_emitted,
@@ -999,6 +1170,16 @@ module nbk_matcher_tb;
     fine_untagged       = 0;
     coarse_tagged_later = 0;
     foreach (fine_by_q[q]) fine_by_q[q] = 0;
+    model_stale        = 0;
+    lost_made          = 0;
+    lost_refused       = 0;
+    due_summaries      = 0;
+    marker_carriers    = 0;
+    next_carriers      = 0;
+    multi_carriers     = 0;
+    last_carrier       = -1;
+    records_held_until = 0;
+    stale_of_epoch.delete();
   endtask
 
   task automatic start_run(logic [1:0] mode, logic [31:0] start_time);
@@ -1311,6 +1492,231 @@ module nbk_matcher_tb;
     end
   endtask
 
+  // Dropped sync markers
+  function automatic logic [31:0] random_jump();
+    return 32'($urandom_range(200000)) - 32'd100000;
+  endfunction
+
+  task automatic start_lost_run(logic [1:0] mode);
+    start_run(mode, $urandom);
+    hit_per_mille  = 100;
+    trig_per_mille = 0;
+    run_per_mille  = 2;
+    skip_percent   = 0;
+    dup_percent    = 0;
+    due_slack      = DUE_SLACK;
+  endtask
+
+  // Syncs on consecutive cycles from `at`, after a hit in the cycle before and
+  // with no record between their markers, one for each entry of lose
+  task automatic sync_group(longint at, int lose[$]);
+    while (cycle < at - 1) step(1'b1);
+    add_hit($urandom_range(63), 1);
+    last_carrier = -1;
+    foreach (lose[k]) step(1'b0, 1'b1, random_jump(), lose[k]);
+  endtask
+
+  // A trigger of the old epoch whose window takes in the loads, one of the
+  // new epoch whose window reaches back over them, and one well after
+  function automatic void plan_around(longint at);
+    `NBK_CHECK(plan_trigger(at - 250, 100, -1, 100), "trigger across the loads planned");
+    `NBK_CHECK(plan_trigger(at + 60, 200, -1, 100), "trigger reaching back planned");
+    `NBK_CHECK(plan_trigger(at + 800, 300, -1, 100), "trigger after the loads planned");
+  endfunction
+
+  task automatic lost_case(longint at, int lose[$], logic [1:0] kind, int count, ref int carriers[$]);
+    sync_group(at, lose);
+    `NBK_CHECK(last_carrier >= 0 && kind_of(last_carrier) == kind && records[last_carrier].lost == count,
+               $sformatf("%0d dropped markers at cycle %0d carried by record %0d", count, at,
+                         last_carrier));
+    carriers.push_back(last_carrier);
+  endtask
+
+  // A hit carrier is tagged across the loads, a marker carrier leaves
+  function automatic void check_carriers(int carriers[$]);
+    foreach (carriers[i]) begin
+      int index = carriers[i];
+      `NBK_CHECK(records[index].emitted, $sformatf("carrier record %0d left", index));
+      if (kind_of(index) == NBK_REC_HIT) begin
+        bit multi;
+        `NBK_CHECK(tag_of(index, multi) >= 0 && left_kind.exists(index) &&
+                   left_kind[index] == NBK_KIND_TAG, $sformatf(
+                   "carrier hit %0d tagged", index));
+      end
+    end
+  endfunction
+
+  // One sync whose marker is dropped, then three syncs close enough that a
+  // delta kept for the dropped marker would make the fourth
+  task automatic test_lost_marker();
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    foreach (readout_order[m]) begin
+      longint at, burst;
+      int     carriers[$];
+      if (readout_order[m] == NBK_READOUT_STREAM) continue;
+      start_lost_run(readout_order[m]);
+      at    = cycle + 3000;
+      burst = at + 2600;
+      plan_around(at);
+      `NBK_CHECK(plan_trigger(burst - 100, 50, -1, 30), "trigger across the burst planned");
+      `NBK_CHECK(plan_trigger(burst + 90, 200, -1, 100), "trigger reaching back over the burst planned");
+      `NBK_CHECK(plan_trigger(burst + 800, 300, -1, 100), "trigger after the burst planned");
+      lost_case(at, '{1}, NBK_REC_HIT, 1, carriers);
+      sync_group(burst, '{0});
+      sync_group(burst + 40, '{0});
+      sync_group(burst + 80, '{0});
+      run_random(4000);
+      check_carriers(carriers);
+      `NBK_CHECK_EQ(lost_made, 1, "dropped sync markers");
+      `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
+      `NBK_CHECK_EQ(model_accepted, 6, "triggers accepted");
+      `NBK_CHECK_EQ(due_summaries, 6, "summaries checked against the retirement rule");
+      `NBK_CHECK_EQ(model_stale, 0, "stale records");
+      `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+      $display("lost_marker %0d: %0d hits tagged across epochs, %0d sync markers left",
+               readout_order[m], cross_epoch_tags, sync_markers_emitted);
+    end
+  endtask
+
+  // Records of the oldest epoch are held in the buffer over four and then
+  // five pending syncs, and two of the markers that end the stale epochs
+  // are dropped
+  task automatic stale_case(logic [1:0] mode);
+    longint hold;
+    int     oldest, run_index, window_id;
+    int     carriers[$];
+    start_lost_run(mode);
+    hold   = cycle + 3000;
+    oldest = epoch_count;
+    `NBK_CHECK(plan_trigger(hold - 1400, 300, -1, 100), "trigger before the hold planned");
+    window_id = next_id;
+    `NBK_CHECK(plan_trigger(hold - 500, 300, -1, 100), "trigger over stale records planned");
+    `NBK_CHECK(plan_trigger(hold + 150, 300, -1, 100), "trigger over both stale epochs planned");
+    `NBK_CHECK(plan_trigger(hold + 350, 300, -1, 100), "trigger over the last loads planned");
+    `NBK_CHECK(plan_trigger(hold + 2000, 300, -1, 100), "trigger after the hold planned");
+    while (cycle < hold) step(1'b1);
+    records_held_until = hold + 500;
+    while (cycle < hold + 50) step(1'b1);
+    run_index = records.size();
+    add_run(1'b0, 20, 5);
+    lost_case(hold + 100, '{1}, NBK_REC_HIT, 1, carriers);
+    lost_case(hold + 200, '{0, 1}, NBK_REC_SYNC_MARKER, 1, carriers);
+    sync_group(hold + 300, '{0});
+    lost_case(hold + 400, '{1}, NBK_REC_HIT, 1, carriers);
+    run_random(4000);
+
+    `NBK_CHECK_EQ(lost_made, 3, "dropped sync markers");
+    `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
+    `NBK_CHECK(stale_of_epoch.exists(oldest) && stale_of_epoch.exists(oldest + 1),
+               "stale records of both oldest epochs");
+    foreach (stale_of_epoch[e])
+      `NBK_CHECK(e == oldest || e == oldest + 1, $sformatf("stale records of epoch %0d", e));
+    `NBK_CHECK(records[run_index].stale, "drop run of the oldest epoch stale");
+    foreach (carriers[i]) `NBK_CHECK(records[carriers[i]].emitted || records[carriers[i]].stale,
+                                     $sformatf("carrier record %0d accounted", carriers[i]));
+    if (mode != NBK_READOUT_STREAM) begin
+      `NBK_CHECK(model_stale > 0, "STALE_EPOCH expected");
+      `NBK_CHECK_EQ(model_accepted, 5, "triggers accepted");
+      `NBK_CHECK_EQ(due_summaries, 5, "summaries checked against the retirement rule");
+      `NBK_CHECK(summary_hits.exists(window_id) && summary_hits[window_id] == 0,
+                 "no hit counted for a window of stale records");
+    end
+    if (mode == NBK_READOUT_COMBINED) `NBK_CHECK(records[run_index].emitted, "stale drop run sent");
+    $display("lost_many stale %0d: %0d and %0d stale records of epochs %0d and %0d, %0d STALE_EPOCH",
+             mode, stale_of_epoch.exists(oldest) ? stale_of_epoch[oldest] : 0,
+             stale_of_epoch.exists(oldest + 1) ? stale_of_epoch[oldest + 1] : 0, oldest,
+             oldest + 1, pulse_stale);
+  endtask
+
+  // Two and three markers passing with one record, with a hit or a sync
+  // marker as the carrier, then the stale epochs
+  task automatic test_lost_many();
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    foreach (readout_order[m]) begin
+      longint at;
+      int     carriers[$];
+      if (readout_order[m] == NBK_READOUT_STREAM) continue;
+      start_lost_run(readout_order[m]);
+      at = cycle + 3000;
+      for (int g = 0; g < 6; g++) plan_around(at + 3000 * g);
+      lost_case(at, '{1, 1}, NBK_REC_HIT, 2, carriers);
+      lost_case(at + 3000, '{1, 1, 1}, NBK_REC_HIT, 3, carriers);
+      lost_case(at + 6000, '{0, 1}, NBK_REC_SYNC_MARKER, 1, carriers);
+      lost_case(at + 9000, '{0, 1, 1}, NBK_REC_SYNC_MARKER, 2, carriers);
+      lost_case(at + 12000, '{0, 2}, NBK_REC_SYNC_MARKER, 1, carriers);
+      lost_case(at + 15000, '{0, 2, 1}, NBK_REC_SYNC_MARKER, 2, carriers);
+      run_random(4000);
+      check_carriers(carriers);
+      `NBK_CHECK_EQ(lost_made, 11, "dropped sync markers");
+      `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
+      `NBK_CHECK_EQ(model_accepted, 18, "triggers accepted");
+      `NBK_CHECK_EQ(due_summaries, 18, "summaries checked against the retirement rule");
+      `NBK_CHECK_EQ(model_stale, 0, "stale records");
+      `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+      $display("lost_many %0d: %0d hits tagged across epochs, %0d sync markers left",
+               readout_order[m], cross_epoch_tags, sync_markers_emitted);
+    end
+    foreach (readout_order[m]) stale_case(readout_order[m]);
+  endtask
+
+  // The random test with groups of one to three syncs, far enough apart that
+  // no epoch goes stale, and half of their markers dropped
+  task automatic run_lost_random(logic [1:0] mode, longint cycles, ref int totals[4]);
+    longint stop, next_sync;
+    start_run(mode, $urandom);
+    hit_per_mille  = 150;
+    trig_per_mille = 10;
+    run_per_mille  = 2;
+    due_slack      = DUE_SLACK;
+    lost_percent   = 50;
+    stop           = cycle + cycles;
+    next_sync      = cycle + 500 + $urandom_range(1500);
+    while (cycle < stop) begin
+      int roll, syncs;
+      if (cycle + 1 < next_sync) begin
+        step(1'b1);
+        continue;
+      end
+      roll  = $urandom_range(99);
+      syncs = roll < 50 ? 1 : roll < 85 ? 2 : 3;
+      for (int k = 0; k < syncs; k++) begin
+        int lose = 0;
+        if ($urandom_range(99) < lost_percent) lose = (k > 0 && $urandom_range(1) == 1) ? 2 : 1;
+        step(1'b1, 1'b1, random_jump(), lose);
+      end
+      next_sync = cycle + 1400 + $urandom_range(1500);
+    end
+    finish_run();
+    `NBK_CHECK(lost_made > 0, "sync markers dropped");
+    `NBK_CHECK_EQ(model_stale, 0, "stale records");
+    totals[0] += marker_carriers;
+    totals[1] += next_carriers;
+    totals[2] += multi_carriers;
+    totals[3] += lost_refused;
+    $display("lost_random %0d: %0d sync markers dropped, %0d kept with no carrier, %0d left; carriers: %0d markers, %0d next markers, %0d with two or more; %0d summaries checked against the retirement rule",
+             mode, lost_made, lost_refused, sync_markers_emitted, marker_carriers, next_carriers,
+             multi_carriers, due_summaries);
+  endtask
+
+  task automatic test_lost_random();
+    int totals[4] = '{0, 0, 0, 0};
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    run_lost_random(NBK_READOUT_TRIGGERED, 30000, totals);
+    `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+    run_lost_random(NBK_READOUT_COMBINED, 30000, totals);
+    `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+    run_lost_random(NBK_READOUT_STREAM, 8000, totals);
+    `NBK_CHECK(totals[0] > 0, "a sync marker carried the count");
+    `NBK_CHECK(totals[1] > 0, "the next sync marker carried the count");
+    `NBK_CHECK(totals[2] > 0, "a record carried two or more");
+  endtask
+
   initial begin
     seed                    = nbk_tb_pkg::tb_seed();
     nbk_tb_pkg::error_limit = 200;
@@ -1347,6 +1753,9 @@ module nbk_matcher_tb;
       "fine":    test_fine();
       "lowest":  test_lowest_id();
       "spread":  test_spread();
+      "lost_marker": test_lost_marker();
+      "lost_many": test_lost_many();
+      "lost_random": test_lost_random();
       default:   `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

@@ -47,3 +47,15 @@ TEST_matcher_lowest_id_ARGS := +seed=20 +test=lowest +timeout=100000
 TESTS += matcher_spread
 TEST_matcher_spread_BENCH := $(MATCHER_BENCH)
 TEST_matcher_spread_ARGS := +seed=21 +test=spread +timeout=200000
+
+TESTS += matcher_lost_marker
+TEST_matcher_lost_marker_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lost_marker_ARGS := +seed=22 +test=lost_marker +timeout=200000
+
+TESTS += matcher_lost_many
+TEST_matcher_lost_many_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lost_many_ARGS := +seed=23 +test=lost_many +timeout=300000
+
+TESTS += matcher_lost_random
+TEST_matcher_lost_random_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lost_random_ARGS := +seed=24 +test=lost_random +timeout=600000
