@@ -351,13 +351,37 @@ test reaches.
        on one seed, in triggered readout only.
      - ``tile_markers_full`` is the only test of it, and in triggered
        readout a run shows only as a summary's drop count.
-   * - ``tile_span_epochs`` and ``tile_span_window`` fail and are listed
-       as known failures. A trigger whose ``T + POST`` lies after the load of
-       a sync whose marker the full hit buffer dropped gets no summary until
-       a later sync marker passes the matcher.
-     - The matcher never reads that sync's Δ, and the specification does not
-       say what it does with it. ``tile_span_resync`` passes only because it
-       sends a fourth sync once the run is decided.
+   * - A sync marker dropped while the hit buffer keeps four places of
+       dropped sync markers moves the newest place to its own, so the
+       markers of that place pass the matcher some records later than they
+       stood. While more than three syncs are pending, the records in
+       between are then decided stale.
+     - Four places are kept to bound the logic. Five places at once need
+       sync markers dropped at five points of one buffer fill, and no tile
+       test builds that case.
+   * - The tile model takes a record decided stale at a fourth sync out of
+       the buffer at its decidable time, not when the matcher reads it.
+     - The tests of a fourth sync at a full buffer hold the matcher's output
+       queue full while the syncs come, so that no stale record is read
+       early.
+   * - The tile tests of summaries after dropped sync markers bound each
+       summary's arrival by their own figure, a number of packet times past
+       ``T + POST + L + PRE + G``.
+     - The specification gives no latency for a summary.
+   * - ``buffer_epoch_wrap`` fails and is listed as a known failure. A
+       buffer run pending over four syncs keeps its span when it takes a
+       record whose two epoch bits equal its own, although that record is of
+       a later epoch.
+     - The hit buffer compares the epoch bits only, which repeat after four
+       syncs. It needs four sync markers dropped into one run.
+   * - ``tile_lost_summaries`` gives the tile model the number of records
+       the root's matcher sends while its output is held, counted from the
+       chip's own stream, and checks only that it lies between 0 and 8.
+     - The specification does not give that number, and the model needs it
+       to place the buffer's entries during the hold.
+   * - After a dropped sync marker the tile model reads the fine-time format
+       of the records that follow from the last sync marker it saw.
+     - A dropped sync that also changed ``MODE.fine`` is not tested.
    * - A buffer run in a stale epoch is not tested.
      - ``tile_markers_stale`` covers a channel drop run only.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over
