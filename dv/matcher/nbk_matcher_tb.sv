@@ -1663,8 +1663,9 @@ module nbk_matcher_tb;
     foreach (readout_order[m]) stale_case(readout_order[m]);
   endtask
 
-  // The random test with groups of one to three syncs, far enough apart that
-  // no epoch goes stale, and half of their markers dropped
+  // The random test with groups of one to three syncs on consecutive cycles,
+  // far enough apart that no epoch goes stale, and half of their markers
+  // dropped
   task automatic run_lost_random(logic [1:0] mode, longint cycles, ref int totals[4]);
     longint stop, next_sync;
     start_run(mode, $urandom);
@@ -1683,10 +1684,11 @@ module nbk_matcher_tb;
       end
       roll  = $urandom_range(99);
       syncs = roll < 50 ? 1 : roll < 85 ? 2 : 3;
+      // The markers of a group stand in a row, with no record between them
       for (int k = 0; k < syncs; k++) begin
         int lose = 0;
         if ($urandom_range(99) < lost_percent) lose = (k > 0 && $urandom_range(1) == 1) ? 2 : 1;
-        step(1'b1, 1'b1, random_jump(), lose);
+        step(syncs == 1, 1'b1, random_jump(), lose);
       end
       next_sync = cycle + 1400 + $urandom_range(1500);
     end
