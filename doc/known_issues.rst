@@ -382,6 +382,20 @@ test reaches.
    * - After a dropped sync marker the tile model reads the fine-time format
        of the records that follow from the last sync marker it saw.
      - A dropped sync that also changed ``MODE.fine`` is not tested.
+   * - ``matcher_sync_consecutive`` fails and is listed as a known
+       failure. A trigger's summary can wait up to about 1,000 cycles, until
+       the matcher has read the markers of two or three syncs loaded on
+       consecutive cycles, although the decided time passed its
+       ``T + POST`` before.
+     - Found by the matcher's unit test of dropped sync markers, and seen
+       with every marker kept too, so it is older than the places. At the
+       chip two syncs with distinct sequence numbers must reach two ports
+       one cycle apart for it. ``matcher_lost_random`` runs the same
+       stimulus with the loads four cycles apart, and passes.
+   * - The matcher's unit tests of dropped sync markers require a summary
+       within 256 cycles of the decided time passing ``T + POST``.
+     - The figure is the testbench's own, because the specification gives
+       no latency for a summary.
    * - A buffer run in a stale epoch is not tested.
      - ``tile_markers_stale`` covers a channel drop run only.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over

@@ -134,7 +134,8 @@ whether a point was reached and by which tests.
        ``c_markers_passed_clear_skip``
      - ``tile_lost_summaries``, ``tile_lost_marker_pair``,
        ``tile_lost_discard``, ``tile_stale_six_syncs``,
-       ``tile_stale_two_places``, the ``buffer_lost_*`` tests
+       ``tile_stale_two_places``, the ``buffer_lost_*`` and
+       ``matcher_lost_*`` tests
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,

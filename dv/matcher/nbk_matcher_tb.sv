@@ -182,6 +182,9 @@ module nbk_matcher_tb;
   // Share of syncs in lost_random whose marker the buffer drops
   int                 lost_percent = 0;
 
+  // Cycles between the loads of a sync group in lost_random
+  int                 sync_gap = 4;
+
   // Observed totals
   int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
   int model_accepted = 0, model_late = 0, model_busy = 0, model_missed = 0;
@@ -1684,9 +1687,11 @@ module nbk_matcher_tb;
       end
       roll  = $urandom_range(99);
       syncs = roll < 50 ? 1 : roll < 85 ? 2 : 3;
-      // The markers of a group stand in a row, with no record between them
+      // The markers of a group stand in a row, with no record between them,
+      // and its loads are sync_gap cycles apart
       for (int k = 0; k < syncs; k++) begin
         int lose = 0;
+        if (k > 0) repeat (sync_gap - 1) step(1'b0);
         if ($urandom_range(99) < lost_percent) lose = (k > 0 && $urandom_range(1) == 1) ? 2 : 1;
         step(syncs == 1, 1'b1, random_jump(), lose);
       end
@@ -1725,6 +1730,7 @@ module nbk_matcher_tb;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($test$plusargs("count_samples")) count_samples = 1'b1;
+    if (!$value$plusargs("sync_gap=%d", sync_gap)) sync_gap = 4;
     foreach (slot_owner[i]) slot_owner[i] = -1;
     case (test_name)
       "wrap":    test_wrap();

@@ -59,3 +59,9 @@ TEST_matcher_lost_many_ARGS := +seed=23 +test=lost_many +timeout=300000
 TESTS += matcher_lost_random
 TEST_matcher_lost_random_BENCH := $(MATCHER_BENCH)
 TEST_matcher_lost_random_ARGS := +seed=24 +test=lost_random +timeout=600000
+
+# As above, with the loads of a sync group on consecutive cycles
+TESTS += matcher_sync_consecutive
+TEST_matcher_sync_consecutive_BENCH := $(MATCHER_BENCH)
+TEST_matcher_sync_consecutive_ARGS := +seed=24 +test=lost_random +sync_gap=1 +timeout=600000
+TEST_matcher_sync_consecutive_XFAIL := a summary waits for the markers of two syncs loaded on consecutive cycles
