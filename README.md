@@ -141,8 +141,8 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | CI on an 8-core machine, at e81ec97 | under 30 minutes, under 10,000 s of processor time | 1,610 s (26.8 minutes) and 11,595 s of processor time on a fresh clone with an empty HOME, alone on the machine; 249 passed, 0 failed, 2 known failures (XFAIL). Misses the processor-time budget (see Known issues). Later commits change only the README and the documents | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip), at e81ec97 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 330 to 342 s of processor time a run. Runs 1 to 4 were judged from their logs (TEST PASSED, no error line, a normal finish), because their runner was stopped while they ran | `make align-target` |
-| time-stamp alignment, 2 x 10 tile, ten-hop route, at b9a30a3 | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 563 to 590 s of processor time a run | `make align-target` |
+| time-stamp alignment, 4 x 4 tile, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 387 to 393 s of processor time a run | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 654 to 713 s of processor time a run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing, at 7a600d9 | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), 1,552 s of processor time; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | records per hit packet on the root port, the same run with `MODE.delta` on, at 7a600d9 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31, at 65cb918 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 488 to 616 s of processor time a run | `make burst-target` |
