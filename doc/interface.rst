@@ -954,7 +954,8 @@ Error classes
    * - 11
      - STALE_EPOCH
      - 0
-     - a record decided as stale (too many syncs pending)
+     - a record decided as stale (its epoch differs from that of the last
+       sync marker counted)
    * - 12
      - RUN_SATURATED
      - channel, or 63 for the hit buffer
@@ -1304,23 +1305,26 @@ of a discarded run stay counted in ``BUF_DROPS``. A marker dropped while a
 run is pending leaves the run pending, so the hits after the marker keep
 joining it until it is written. For example, with no entry free, a run of
 30 hits, a dropped time marker and 50 more hits become one run of 80 hits.
-A buffer run that takes a record of a later epoch saturates its span.
+A run pending when a sync marker is dropped is followed by records of a later
+epoch, so the first record that joins it after the drop saturates its span,
+however many sync markers were dropped.
 
 The buffer keeps the *place* of every sync marker it drops, because the
 matcher must count that marker as passed there (see `Epochs and sync`_). The
 place is right after the pending run if a run is pending when the marker is
 dropped, and otherwise right after the last record written. The record at a
 place, the run or that last record, is handed to the matcher with the number
-of sync markers dropped at that place, up to 15 (more count as 15). A run
-that is discarded leaves its place to the marker that takes its entry, so
-the count goes with that marker. For example, with no entry free and a run
-pending, two sync markers that are dropped both belong to the place after
-that run, and the run reaches the matcher with a count of 2. The buffer
-keeps up to four places at once. A sync marker dropped while four places are
-kept and the newest is not its own moves the newest place to its own place
-and adds one to its count, so the markers of that place are counted some
-records later than they stood. No sync marker is dropped without a place,
-and no place is counted twice.
+of sync markers dropped at that place, modulo 16, and the sum of their Δs,
+modulo ``2^32``. A run that is discarded takes its place with it, so its
+markers belong to the place right after the last record written before the
+run. For example, with no entry free and a run pending, two sync markers with
+Δ = 0x800 and 0x1000 that are dropped both belong to the place after that run,
+and the run reaches the matcher with a count of 2 and a sum of 0x1800.
+
+The buffer keeps up to four places at once. A sync marker dropped while four
+places are kept, and whose place is not the newest, is counted at the newest
+place, so the matcher counts it some records ahead of where it stood. No sync
+marker is dropped without a place, and no place is counted twice.
 
 Readout modes
 ~~~~~~~~~~~~~
@@ -1418,20 +1422,28 @@ nor retires in the 8 cycles after a sync load.
 Epochs and sync
 ~~~~~~~~~~~~~~~
 
-At a sync the tile time jumps by Δ and a new epoch starts. The matcher keeps
-the Δ of every sync whose sync marker has not yet passed it, up to three, and
-compares a record of an older epoch after adding those Δs to its stamp. A
-sync marker passes the matcher when the matcher reads it, and a sync marker
-that the full hit buffer dropped passes it right after the matcher reads the
-record at the marker's place, with the count that record carries (see `Hit
-buffer`_). So a dropped sync marker holds no summary back, and triggers after
-its load retire on time.
-Trigger times in the table are moved by Δ at the load edge. If a fourth sync
-comes while records of the oldest pending epoch remain undecided, those records are decided as matching no trigger, and each raises
-``STALE_EPOCH`` (in triggered and combined modes). A drop run is such a
-record while its last stamp is not decidable. It then counts once in
-``STALE`` and in no summary, and in combined readout it is still sent. Syncs at least ``L + PRE + G + HORIZON + 64`` cycles apart
-never cause this.
+At a sync the tile time jumps by Δ and a new epoch starts. Trigger times in
+the table are moved by Δ at the load edge. The matcher moves the stamp of
+every record it reads into the current time base by adding the Δ of every
+sync loaded after the record's epoch began. It keeps that sum as a running
+total: the Δ of each load is added, and the Δ of each sync marker is taken
+off when the marker passes the matcher. A sync marker passes when the matcher
+reads it. A sync marker that the full hit buffer dropped passes right after
+the matcher reads the record at the marker's place, whose Δ sum is taken off
+then (see `Hit buffer`_). So any number of syncs can wait behind the output,
+for example the syncs loaded while a 1,800-hit burst leaves at one packet per
+360 cycles, and no record is decided stale for it. A dropped sync marker holds
+no summary back, and triggers after its load retire on time.
+
+The matcher also keeps the epoch of the last sync marker that passed, with
+dropped markers counted at their place (epoch 0 after reset). A hit or drop
+run whose epoch differs from it is decided as matching no trigger and raises
+``STALE_EPOCH`` (in triggered and combined modes). It then counts once in
+``STALE`` and in no summary, and in combined readout it is still sent. This
+happens only to records that lie before a sync marker the hit buffer counted
+at an earlier place, with one to three such markers after them (see `Hit
+buffer`_). With four such markers the epochs agree again, and the record is
+compared in a time base that lacks the Δs of those four markers.
 
 Burst capacity
 ~~~~~~~~~~~~~~
