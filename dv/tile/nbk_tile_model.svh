@@ -1278,13 +1278,13 @@ class nbk_tile_model;
 
   // A hit, or a run of `count` hits, joins a drop run. Count and span stop at
   // their largest values, and the first hit that does not fit raises the
-  // run's one RUN_SATURATED event. A record of a later epoch saturates the
-  // span of a buffer run whatever its stamp.
+  // run's one RUN_SATURATED event. A record that joins a buffer run after a
+  // dropped sync marker saturates its span whatever its stamp.
   function void join_run(int k, int source, ref hit_t run, ref bit saturated, input int count,
-                         input longint last_when, input bit later_epoch = 0);
+                         input longint last_when, input bit after_sync = 0);
     int count_max = 2 ** NBK_RUN_COUNT_W - 1;
     longint span_max = 2 ** NBK_RUN_SPAN_W - 1;
-    bit wide = later_epoch || last_when - run.when > span_max;
+    bit wide = after_sync || last_when - run.when > span_max;
     bit over = run.count + count > count_max || wide;
     run.count = (run.count + count > count_max) ? count_max : run.count + count;
     run.last_when = wide ? run.when + span_max : last_when;
@@ -1638,10 +1638,12 @@ class nbk_tile_model;
 
       if (run_open) begin
         // A channel run joins with its count and last stamp, and counts as
-        // one dropped record, because its hits are in CH_DROPS already
+        // one dropped record, because its hits are in CH_DROPS already. A
+        // later time base means a sync marker was dropped behind the run. We
+        // compare sync indices, because the two epoch bits repeat after four.
         if (hi < run_lo) begin
           join_run(k, BUFFER_RUN_SOURCE, run, run_saturated, h.run ? h.count : 1,
-                   h.run ? h.last_when : h.when, h.epoch != run.epoch);
+                   h.run ? h.last_when : h.when, s != sync_at(k, run.when, known));
           buf_drops[k]++;
           count_error(k, NBK_ERR_BUFFER_DROP, 0);
           continue;
