@@ -1060,6 +1060,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_span.svh"
   `include "nbk_tile_errors.svh"
   `include "nbk_tile_lost.svh"
+  `include "nbk_tile_cross.svh"
   `include "nbk_tile_stale.svh"
 
   function automatic bit has_prefix(string name, string prefix);
@@ -1152,6 +1153,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_span_")) run_span_test(test_name);
         else if (has_prefix(test_name, "tile_errors_")) run_errors_test(test_name);
         else if (has_prefix(test_name, "tile_lost_")) run_lost_test(test_name);
+        else if (has_prefix(test_name, "tile_cross_")) run_cross_test(test_name);
         else if (has_prefix(test_name, "tile_stale_")) run_stale_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase

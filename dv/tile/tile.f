@@ -19,6 +19,7 @@
 +incdir+dv/tile_flush
 +incdir+dv/tile_tags
 +incdir+dv/tile_span
++incdir+dv/tile_cross
 +incdir+dv/tile_errors
 +incdir+dv/tile_lost
 +incdir+dv/tile_stale
