@@ -126,22 +126,45 @@ keeps its last four entries for markers and folds arriving hits into a
 pending run.
 
 A sync marker that finds no entry free is dropped, but the matcher must still
-count it, or it would keep that sync's Δ for ever and hold back every later
-summary. So the buffer keeps the marker's place: the index of the record
-before it (the pending run, or else the last record written) with a count of
-the markers dropped there, in a list of four. When the read of that index is
-issued, the count travels with the word to the matcher, which counts the
-markers as passed right after that record. A place costs a pointer compare on
-the read side and no SRAM bit. Five places at once need sync markers dropped
-at five points of one buffer fill. Then the newest place moves to the new
-one, which releases the older Δs some records late.
+take its Δ off its running sum, or every older record read after it would be
+moved by that Δ once too often. So the buffer keeps the marker's place: the
+index of the record before it (the pending run, or else the last record
+written) with the count of the markers dropped there and the sum of their
+Δs, in a list of four. When the read of that index is issued, the count and
+the sum travel with the word to the matcher, which counts the markers as
+passed right after that record. A place costs a pointer compare and a 32-bit
+adder on the read side and no SRAM bit. A discarded run takes its place back
+to the record before it, so every marker of a place stands after its record.
+Five places at once need sync markers dropped at five points of one buffer
+fill. Then the new marker is counted at the newest place, ahead of where it
+stood, and the records between are caught by the matcher's epoch check.
+
+The same drop also ends the pending run's epoch. A record that joins the run
+after a dropped sync marker is of a later epoch, so the run saturates its
+span there. We keep a flag for that rather than compare the two epoch bits,
+which repeat after four syncs.
 
 The matcher reads the buffer in order. In streaming mode records pass
-straight through. In triggered and combined modes a record is decided once
-its stamp is older than ``now - L - PRE - G``, because by then every trigger
-whose window could hold it has arrived. All eight trigger slots are compared
-in parallel. A trigger retires, and its summary leaves, once the decided time
-has passed ``T + POST``.
+straight through. Every stamp it reads is moved into the current time base
+by a running sum: each sync load adds its Δ, and each sync marker takes its
+own Δ off as it passes stage 1. The sum is exactly the total of the jumps
+that the next record has not yet seen, however many syncs wait behind a slow
+output. For example, a triggered burst of 1,800 hits leaves at one packet per
+360 cycles, for 648,000 cycles, and syncs every 20,000 cycles in that time
+load 32 Δs into the sum while their markers wait behind the burst. We also
+keep the epoch that the passed markers give (two bits, counting dropped
+markers by their place) and decide a record whose own epoch bits differ as
+stale, which only a marker counted ahead of its place can cause.
+
+In triggered and combined modes a record is decided once its stamp is older
+than ``now - L - PRE - G``, because by then every trigger whose window could
+hold it has arrived. All eight trigger slots are compared in parallel. A
+trigger retires, and its summary leaves, once the decided time has passed
+``T + POST``. For the records still in the buffer we take the current-base
+stamp of the last record that left stage 1 rather than the buffer's own
+oldest stamp. Stream order is time order in the current base, so nothing
+unread is older, and the buffer's two epoch bits cannot say how many syncs
+back its oldest record lies once four or more are pending.
 
 A hit that lies in several windows is tagged with the trigger whose ID is the
 fewest steps (mod 128) after the ID of the oldest trigger still live for it.
