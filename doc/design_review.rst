@@ -38,8 +38,8 @@ the covering test does not exist yet, and Known issues lists it.
      - high
      - A sync is applied at once. Epochs have two bits, the merge releases
        older epochs first, and the matcher converts older-epoch records by
-       the Δ of up to three pending syncs. A fourth flags the oldest records
-       as stale.
+       a running sum of the Δs of the syncs whose markers have not passed
+       it, so any number of syncs can be pending.
      - ``merge_markers``, ``matcher_sync``, ``matcher_stale``, ``tile_sync_pending`` (hits pending across two close syncs on the 2 x 2 tile).
    * - 3
      - A channel drop run ordered by its last stamp is decided after a
