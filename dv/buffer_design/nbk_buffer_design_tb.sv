@@ -19,6 +19,8 @@ module nbk_buffer_design_tb;
   logic                  m_rec_valid;
   logic                  m_rec_ready = 1'b0;
   logic [NBK_REC_W-1:0]  m_rec_data;
+  logic [3:0]            m_rec_lost;
+  logic [31:0]           m_rec_lost_delta;
   logic                  oldest_valid;
   logic [31:0]           oldest_stamp;
   logic [1:0]            oldest_epoch;
@@ -35,7 +37,8 @@ module nbk_buffer_design_tb;
       .m_rec_valid        (m_rec_valid),
       .m_rec_ready        (m_rec_ready),
       .m_rec_data         (m_rec_data),
-      .m_rec_lost         (),
+      .m_rec_lost         (m_rec_lost),
+      .m_rec_lost_delta   (m_rec_lost_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),

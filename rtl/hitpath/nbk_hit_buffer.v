@@ -1,11 +1,11 @@
 // Hit buffer: a 2,048-record circular buffer in two single-port banks split by
-// address bit 0. Every arriving record is registered and written in the next
-// cycle, and the read takes whichever bank that write leaves free, filling a
-// three-entry output queue. With four or fewer entries free we stop taking hits
-// and fold them into a pending buffer run, which is written at its place in the
-// stream when RUN_ROOM entries are free again or just ahead of a marker.
-// A sync marker that finds no entry free leaves its place behind, and the
-// record at that place leaves with the number of sync markers dropped there.
+// address bit 0, read into a three-entry output queue through whichever bank
+// the write of the cycle leaves free. With four or fewer entries free we stop
+// taking hits and fold them into a pending buffer run, which is written at its
+// place in the stream once RUN_ROOM entries are free or just ahead of a marker.
+// A sync marker that finds no entry free is dropped, and up to four places
+// keep the count and the sum of the Δs of those markers, which leave with the
+// record at the place.
 module nbk_hit_buffer (
     clk,
     rst,
@@ -16,6 +16,7 @@ module nbk_hit_buffer (
     m_rec_ready,
     m_rec_data,
     m_rec_lost,
+    m_rec_lost_delta,
     oldest_valid,
     oldest_stamp,
     oldest_epoch,
@@ -33,7 +34,7 @@ module nbk_hit_buffer (
   localparam integer LEVEL_W = NBK_BUFFER_ADDR_W + 1;
   localparam integer OUT_DEPTH = 3;
   localparam integer OUT_COUNT_W = 2;
-  localparam integer OUT_W = NBK_REC_W + NBK_LOST_W;
+  localparam integer OUT_W = NBK_REC_W + NBK_LOST_W + NBK_TIME_W;
   localparam integer PLACES = NBK_LOST_PLACES;
   localparam integer PLACE_COUNT_W = $clog2(PLACES + 1);
   localparam integer PLACE_SLOT_W = $clog2(PLACES);
@@ -57,7 +58,6 @@ module nbk_hit_buffer (
   localparam [OUT_COUNT_W-1:0] OUT_ROOM_BUSY = OUT_DEPTH[OUT_COUNT_W-1:0] - 1'b1;
   localparam [PLACE_COUNT_W-1:0] PLACES_FULL = PLACES[PLACE_COUNT_W-1:0];
   localparam [NBK_LOST_W-1:0] LOST_ONE = 1;
-  localparam [NBK_LOST_W-1:0] LOST_MAX = {NBK_LOST_W{1'b1}};
 
   input wire clk;
   input wire rst;
@@ -70,6 +70,7 @@ module nbk_hit_buffer (
   input wire m_rec_ready;
   output wire [NBK_REC_W-1:0] m_rec_data;
   output wire [NBK_LOST_W-1:0] m_rec_lost;
+  output wire [NBK_TIME_W-1:0] m_rec_lost_delta;
 
   output wire oldest_valid;
   output wire [NBK_TIME_W-1:0] oldest_stamp;
@@ -125,6 +126,7 @@ module nbk_hit_buffer (
   reg [RUN_SPAN_W-1:0] run_span_reg;
   reg [NBK_RUN_COUNT_W-1:0] run_count_reg;
   reg run_saturated_reg;
+  reg run_crossed_reg;
   reg dropping_reg;
 
   reg [NBK_REC_W-1:0] run_record;
@@ -199,6 +201,8 @@ module nbk_hit_buffer (
     end
   end
 
+  wire sync_drop = drop_record && (in_kind == NBK_REC_SYNC_MARKER);
+
   // Run update
   wire [  OFFSET_W-1:0] in_offset = {1'b0, in_stamp - run_first_reg} +
       (in_is_run ? {{(OFFSET_W - CHANNEL_SPAN_W) {1'b0}}, in_span} : {OFFSET_W{1'b0}});
@@ -207,8 +211,10 @@ module nbk_hit_buffer (
   wire [COUNT_SUM_W-1:0] in_add = in_is_run ? {1'b0, in_count} : {{(COUNT_SUM_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_SUM_W-1:0] count_sum = {1'b0, run_count_reg} + in_add;
   wire [OFFSET_W-1:0] span_now = {{(OFFSET_W - RUN_SPAN_W) {1'b0}}, run_span_reg};
-  // A record of a later epoch has its stamp in another time base
-  wire fold_span_over = (in_offset > SPAN_MAX) || (in_epoch != run_epoch_reg);
+  // A record that follows a dropped sync marker is stamped in a later time
+  // base. Epoch bits repeat after four syncs, so we flag the crossing rather
+  // than compare them.
+  wire fold_span_over = (in_offset > SPAN_MAX) || run_crossed_reg;
   wire fold_count_over = count_sum > COUNT_MAX;
   wire open_span_over = open_offset > SPAN_MAX;
   wire fold_over = fold_span_over || fold_count_over;
@@ -221,6 +227,7 @@ module nbk_hit_buffer (
       run_span_reg      <= {RUN_SPAN_W{1'b0}};
       run_count_reg     <= {NBK_RUN_COUNT_W{1'b0}};
       run_saturated_reg <= 1'b0;
+      run_crossed_reg   <= 1'b0;
       dropping_reg      <= 1'b0;
     end else begin
       dropping_reg <= dropping_next;
@@ -231,6 +238,7 @@ module nbk_hit_buffer (
         run_span_reg <= open_span_over ? SPAN_MAX[RUN_SPAN_W-1:0] : open_offset[RUN_SPAN_W-1:0];
         run_count_reg <= in_is_run ? in_count : {{(NBK_RUN_COUNT_W - 1) {1'b0}}, 1'b1};
         run_saturated_reg <= open_span_over;
+        run_crossed_reg <= 1'b0;
       end else if (fold) begin
         if (fold_span_over) begin
           run_span_reg <= SPAN_MAX[RUN_SPAN_W-1:0];
@@ -242,6 +250,8 @@ module nbk_hit_buffer (
         run_saturated_reg <= run_saturated_reg || fold_over;
       end else if (room_write || marker_run_write || run_discard) begin
         run_pending_reg <= 1'b0;
+      end else if (sync_drop && run_pending_reg) begin
+        run_crossed_reg <= 1'b1;
       end
     end
   end
@@ -294,29 +304,49 @@ module nbk_hit_buffer (
   // Places of dropped sync markers, oldest first
   reg [PTR_W-1:0] place_index_reg[0:PLACES-1];
   reg [NBK_LOST_W-1:0] place_lost_reg[0:PLACES-1];
+  reg [NBK_TIME_W-1:0] place_delta_reg[0:PLACES-1];
   reg [PLACE_COUNT_W-1:0] places_used_reg;
   reg [NBK_LOST_W-1:0] inflight_lost_reg;
+  reg [NBK_TIME_W-1:0] inflight_delta_reg;
 
   // The spill register is never full while a run is pending, so the place is
   // the entry the spill or the pending run takes, or else the last one written
-  wire sync_drop = drop_record && (in_kind == NBK_REC_SYNC_MARKER);
   wire [PTR_W-1:0] drop_place = (spill_valid_reg || run_pending_reg) ? wr_ptr_reg :
       wr_ptr_reg - 1'b1;
+  wire [PTR_W-1:0] before_run = wr_ptr_reg - 1'b1;
 
   wire places_empty = (places_used_reg == {PLACE_COUNT_W{1'b0}});
+  wire places_two = (places_used_reg >= 2);
   wire [PLACE_SLOT_W-1:0] newest_slot = places_used_reg[PLACE_SLOT_W-1:0] - 1'b1;
-  wire at_newest = !places_empty && (place_index_reg[newest_slot] == drop_place);
+  wire [PLACE_SLOT_W-1:0] previous_slot = places_used_reg[PLACE_SLOT_W-1:0] - 2'd2;
+  wire [PTR_W-1:0] newest_index = place_index_reg[newest_slot];
+  wire at_newest = !places_empty && (newest_index == drop_place);
   wire place_pop = read_issue && !places_empty && (place_index_reg[0] == rd_ptr_reg);
   wire [PLACE_COUNT_W-1:0] places_left = places_used_reg - {{(PLACE_COUNT_W - 1) {1'b0}}, place_pop};
 
-  // A head read in the same cycle frees its pair before the drop is placed
+  // A sync drop and a discard both need the arriving marker, so at most one of
+  // them edits the places in a cycle. Neither touches the head place: a drop
+  // or the run's place is far ahead of the read, and so is the entry before
+  // the run because the buffer is full at a discard. The edit is made on the
+  // places as they stand after a head read in the same cycle.
   wire place_bump = sync_drop && (at_newest || (places_left == PLACES_FULL));
   wire place_push = sync_drop && !place_bump;
-  wire [PLACE_SLOT_W-1:0] place_target = places_left[PLACE_SLOT_W-1:0] -
-      {{(PLACE_SLOT_W - 1) {1'b0}}, place_bump};
+  wire discard_move = run_discard && !places_empty && (newest_index == wr_ptr_reg);
+  wire discard_merge = discard_move && places_two && (place_index_reg[previous_slot] == before_run);
+
+  // One adder serves both: the newest place plus the dropped marker, or plus
+  // the place it merges into
   wire [NBK_LOST_W-1:0] newest_lost = place_lost_reg[newest_slot];
-  wire [NBK_LOST_W-1:0] place_lost_next = !place_bump ? LOST_ONE :
-      (newest_lost == LOST_MAX) ? LOST_MAX : newest_lost + 1'b1;
+  wire [NBK_TIME_W-1:0] newest_delta = place_delta_reg[newest_slot];
+  wire [NBK_LOST_W-1:0] lost_addend = run_discard ? place_lost_reg[previous_slot] : LOST_ONE;
+  wire [NBK_TIME_W-1:0] delta_addend = run_discard ? place_delta_reg[previous_slot] : in_stamp;
+  wire [NBK_LOST_W-1:0] lost_sum = newest_lost + lost_addend;
+  wire [NBK_TIME_W-1:0] delta_sum = newest_delta + delta_addend;
+
+  wire [PLACE_SLOT_W-1:0] left_newest = places_left[PLACE_SLOT_W-1:0] - 1'b1;
+  wire [PLACE_SLOT_W-1:0] left_previous = places_left[PLACE_SLOT_W-1:0] - 2'd2;
+  wire [PLACE_COUNT_W-1:0] places_next = places_left +
+      {{(PLACE_COUNT_W - 1) {1'b0}}, place_push} - {{(PLACE_COUNT_W - 1) {1'b0}}, discard_merge};
 
   integer slot;
 
@@ -325,22 +355,41 @@ module nbk_hit_buffer (
       for (slot = 0; slot < PLACES; slot = slot + 1) begin
         place_index_reg[slot] <= {PTR_W{1'b0}};
         place_lost_reg[slot]  <= {NBK_LOST_W{1'b0}};
+        place_delta_reg[slot] <= {NBK_TIME_W{1'b0}};
       end
-      places_used_reg   <= {PLACE_COUNT_W{1'b0}};
-      inflight_lost_reg <= {NBK_LOST_W{1'b0}};
+      places_used_reg    <= {PLACE_COUNT_W{1'b0}};
+      inflight_lost_reg  <= {NBK_LOST_W{1'b0}};
+      inflight_delta_reg <= {NBK_TIME_W{1'b0}};
     end else begin
+      // Head read
       if (place_pop) begin
         for (slot = 0; slot < PLACES - 1; slot = slot + 1) begin
           place_index_reg[slot] <= place_index_reg[slot+1];
           place_lost_reg[slot]  <= place_lost_reg[slot+1];
+          place_delta_reg[slot] <= place_delta_reg[slot+1];
         end
       end
-      if (sync_drop) begin
-        place_index_reg[place_target] <= drop_place;
-        place_lost_reg[place_target]  <= place_lost_next;
+
+      // Edit after the shift
+      if (place_push) begin
+        place_index_reg[places_left[PLACE_SLOT_W-1:0]] <= drop_place;
+        place_lost_reg[places_left[PLACE_SLOT_W-1:0]]  <= LOST_ONE;
+        place_delta_reg[places_left[PLACE_SLOT_W-1:0]] <= in_stamp;
       end
-      places_used_reg   <= places_left + {{(PLACE_COUNT_W - 1) {1'b0}}, place_push};
-      inflight_lost_reg <= place_pop ? place_lost_reg[0] : {NBK_LOST_W{1'b0}};
+      if (place_bump) begin
+        place_lost_reg[left_newest]  <= lost_sum;
+        place_delta_reg[left_newest] <= delta_sum;
+      end
+      if (discard_merge) begin
+        place_lost_reg[left_previous]  <= lost_sum;
+        place_delta_reg[left_previous] <= delta_sum;
+      end else if (discard_move) begin
+        place_index_reg[left_newest] <= before_run;
+      end
+
+      places_used_reg    <= places_next;
+      inflight_lost_reg  <= place_pop ? place_lost_reg[0] : {NBK_LOST_W{1'b0}};
+      inflight_delta_reg <= place_pop ? place_delta_reg[0] : {NBK_TIME_W{1'b0}};
     end
   end
 
@@ -376,15 +425,16 @@ module nbk_hit_buffer (
       .clear  (1'b0),
       .s_valid(inflight_reg),
       .s_ready(out_ready),
-      .s_data ({inflight_lost_reg, bank_rdata[inflight_bank_reg]}),
+      .s_data ({inflight_delta_reg, inflight_lost_reg, bank_rdata[inflight_bank_reg]}),
       .m_valid(m_rec_valid),
       .m_ready(m_rec_ready),
       .m_data (out_word),
       .count  (out_count)
   );
 
-  assign m_rec_data = out_word[NBK_REC_W-1:0];
-  assign m_rec_lost = out_word[OUT_W-1:NBK_REC_W];
+  assign m_rec_data       = out_word[NBK_REC_W-1:0];
+  assign m_rec_lost       = out_word[NBK_REC_W+:NBK_LOST_W];
+  assign m_rec_lost_delta = out_word[OUT_W-1-:NBK_TIME_W];
 
   // Oldest record not yet read out
   wire out_stamped = m_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER;
