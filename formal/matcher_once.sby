@@ -3,9 +3,10 @@
 # before the first. Tile time of 8 bits, LATENCY of 3 bits, PRE of 3 bits,
 # POST of 4 bits, G of 2 cycles, trigger IDs of 6 bits (new within 31),
 # drop-run spans of 6 bits, eight trigger slots, an output queue of four
-# events and no sync, while the count of dropped sync markers on each record
-# is left free. The proof closes by k-induction with the harness's
-# invariants, and the faults task checks the same properties without them.
+# events and no sync, while the count and the jump sum of dropped sync
+# markers on each record are left free. The proof closes by k-induction with
+# the harness's invariants, and the faults task checks the same properties
+# without them.
 [tasks]
 proof
 cover

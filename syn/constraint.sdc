@@ -87,7 +87,7 @@ set logic_ports {
     input 1 {hop_kill_event prbs_error_event trig_missed_event}
   }
   nbk_hit_buffer {
-    output 1 {level m_rec_data m_rec_lost}
+    output 1 {level m_rec_data m_rec_lost m_rec_lost_delta}
     input 1 {m_rec_ready}
   }
   nbk_link_rx {
@@ -102,7 +102,7 @@ set logic_ports {
   }
   nbk_matcher {
     output 1 {m_evt_body m_evt_fine m_evt_kind m_evt_q s_rec_ready trig_missed_event}
-    input 1 {m_evt_ready s_rec_data s_rec_lost}
+    input 1 {m_evt_ready s_rec_data s_rec_lost s_rec_lost_delta}
   }
   nbk_merge {
     output 2 {s_head_ready}

@@ -16,7 +16,7 @@ module nbk_matcher_table_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire active = reset_seen && !rst;
+  wire        active = reset_seen && !rst;
 
   wire [31:0] window_first = s_trig_time - {19'd0, pre};
   wire [31:0] window_last = s_trig_time + {16'd0, post};
@@ -41,13 +41,25 @@ bind nbk_matcher_table nbk_matcher_table_cover u_matcher_table_cover (
     .s_trig_age (s_trig_age)
 );
 
-// Functional cover points of sync markers passing the matcher
-module nbk_matcher_epochs_cover (
-    input logic       clk,
-    input logic       rst,
-    input logic [4:0] markers_passed,
-    input logic [2:0] skip,
-    input logic [1:0] pending
+// Functional cover points of the running sum of sync jumps, the epoch check
+// and the decided time
+module nbk_matcher_sync_cover (
+    input logic        clk,
+    input logic        rst,
+    input logic        sync_load,
+    input logic        pass,
+    input logic        pass_marker,
+    input logic [ 3:0] pass_lost,
+    input logic [31:0] pass_lost_delta,
+    input logic [31:0] behind,
+    input logic        counted,
+    input logic        stale,
+    input logic        oldest_valid,
+    input logic        read_floor_valid,
+    input logic [31:0] sample_bound,
+    input logic [32:0] sample_buffer,
+    input logic [32:0] sample_water,
+    input logic [32:0] sample_own
 );
 
   // Cycles before the first reset hold power-up state and reach nothing
@@ -56,22 +68,76 @@ module nbk_matcher_epochs_cover (
   always @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
   end
-  wire active = reset_seen && !rst;
+  wire       active = reset_seen && !rst;
+
+  // Syncs loaded whose markers have not passed
+  wire [4:0] passing = 5'(pass_marker) + 5'(pass_lost);
+  int        pending;
+
+  always @(posedge clk) begin
+    if (rst) pending <= 0;
+    else if (sync_load) pending <= pending + 1;
+    else if (pass) pending <= (pending > int'(passing)) ? pending - int'(passing) : 0;
+  end
+
+  // Which candidate the buffer sample came from
+  logic from_floor_reg;
+  logic from_start_reg;
+
+  always @(posedge clk) begin
+    from_floor_reg <= oldest_valid && read_floor_valid;
+    from_start_reg <= oldest_valid && !read_floor_valid;
+  end
+
+  function automatic logic older(logic [31:0] a, logic [31:0] b);
+    logic [31:0] difference = a - b;
+    return difference[31];
+  endfunction
+
+  wire buffer_oldest = sample_buffer[32] && older(
+      sample_buffer[31:0], sample_bound
+  ) && (!sample_water[32] || older(
+      sample_buffer[31:0], sample_water[31:0]
+  )) && (!sample_own[32] || older(
+      sample_buffer[31:0], sample_own[31:0]
+  ));
+
+  c_sync_load_many_pending :
+  cover property (@(posedge clk) disable iff (!active) sync_load && behind != 32'd0 && pending > 3);
 
   // Markers the buffer dropped pass with one record
   c_markers_passed_together :
-  cover property (@(posedge clk) disable iff (!active) markers_passed > 5'd1 && pending != 2'd0);
+  cover property (@(posedge clk) disable iff (!active) pass && passing > 5'd1);
 
-  c_markers_passed_clear_skip :
-  cover property (@(posedge clk) disable iff (!active)
-      skip != 3'd0 && {2'd0, skip} < markers_passed);
+  c_lost_delta_passed :
+  cover property (@(posedge clk) disable iff (!active) pass && pass_lost_delta != 32'd0);
+
+  c_stale_by_epoch :
+  cover property (@(posedge clk) disable iff (!active) pass && counted && stale);
+
+  c_decided_from_read_floor :
+  cover property (@(posedge clk) disable iff (!active) from_floor_reg && buffer_oldest);
+
+  c_decided_before_first_read :
+  cover property (@(posedge clk) disable iff (!active) from_start_reg && buffer_oldest);
 
 endmodule
 
-bind nbk_matcher_epochs nbk_matcher_epochs_cover u_matcher_epochs_cover (
-    .clk           (clk),
-    .rst           (rst),
-    .markers_passed(markers_passed),
-    .skip          (skip_reg),
-    .pending       (pending_reg)
+bind nbk_matcher nbk_matcher_sync_cover u_matcher_sync_cover (
+    .clk             (clk),
+    .rst             (rst),
+    .sync_load       (sync_load),
+    .pass            (s1_move),
+    .pass_marker     (s1_sync_marker),
+    .pass_lost       (s1_lost_reg),
+    .pass_lost_delta (s1_lost_delta_reg),
+    .behind          (behind),
+    .counted         ((s1_kind == NBK_REC_HIT) || (s1_kind == NBK_REC_RUN)),
+    .stale           (s1_stale),
+    .oldest_valid    (oldest_valid),
+    .read_floor_valid(read_floor_valid_reg),
+    .sample_bound    (sample_bound_reg),
+    .sample_buffer   (sample_buffer_reg),
+    .sample_water    (sample_water_reg),
+    .sample_own      (sample_own_reg)
 );

@@ -70,6 +70,7 @@ module nbk_matcher_design_tb;
       .s_rec_ready        (s_rec_ready),
       .s_rec_data         (s_rec_data),
       .s_rec_lost         (4'd0),
+      .s_rec_lost_delta   (32'd0),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (2'd0),

@@ -1,12 +1,12 @@
-// Trigger matcher: takes records from the hit buffer in order and decides one
-// a cycle. A record waits in stage 2 until its last stamp is older than
-// D = now - L - PRE - G, stage 3 compares it with all eight windows at once,
-// stage 4 picks the matching trigger whose ID is the fewest steps after that of
-// the oldest live trigger, and stage 5 counts it and writes the output event. Triggers retire once the decided time,
-// the oldest of D, the oldest undecided record and the merge's low-water mark,
-// is past their window, so a summary always follows the hits it counts. A hit
-// stamped with fine time has only its first sample tagged, and its fine time
-// goes beside the event to the packet builder.
+// Trigger matcher: takes records from the hit buffer in order, moves each stamp
+// into the current time base with the running sum of pending sync jumps, and
+// decides one record a cycle. A record waits in stage 2 until its last stamp is
+// older than D = now - L - PRE - G, stage 3 compares it with all eight windows
+// at once, stage 4 picks the matching trigger whose ID is the fewest steps after
+// that of the oldest live trigger, and stage 5 counts it and writes the output
+// event. Triggers retire once the decided time, the oldest of D, the oldest
+// undecided record and the merge's low-water mark, is past their window, so a
+// summary always follows the hits it counts.
 module nbk_matcher (
     clk,
     rst,
@@ -26,6 +26,7 @@ module nbk_matcher (
     s_rec_ready,
     s_rec_data,
     s_rec_lost,
+    s_rec_lost_delta,
     oldest_valid,
     oldest_stamp,
     oldest_epoch,
@@ -51,7 +52,6 @@ module nbk_matcher (
 
   localparam integer SLOTS = NBK_TRIG_SLOTS;
   localparam integer SLOT_W = 3;
-  localparam integer PENDING_W = 2;
   localparam integer EVT_W = 1 + NBK_FINE_W + NBK_KIND_W + NBK_BODY_W;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
@@ -88,6 +88,7 @@ module nbk_matcher (
   output wire s_rec_ready;
   input wire [NBK_REC_W-1:0] s_rec_data;
   input wire [NBK_LOST_W-1:0] s_rec_lost;
+  input wire [NBK_TIME_W-1:0] s_rec_lost_delta;
 
   input wire oldest_valid;
   input wire [NBK_TIME_W-1:0] oldest_stamp;
@@ -108,45 +109,44 @@ module nbk_matcher (
   output wire trig_missed_event;
   output wire stale_event;
 
+  // Stage 1 registers, declared here for the epoch bookkeeping
+  reg                    s1_valid_reg;
+  reg  [  NBK_REC_W-1:0] s1_data_reg;
+  reg  [ NBK_LOST_W-1:0] s1_lost_reg;
+  reg  [ NBK_TIME_W-1:0] s1_lost_delta_reg;
+  wire                   s1_move;
+
   // Epochs
   wire                   freeze;
-  wire [   NBK_LOST_W:0] markers_passed;
   wire [NBK_EPOCH_W-1:0] current_epoch = epoch;
-  wire [  PENDING_W-1:0] pending;
-  wire                   skip_active;
+  wire [ NBK_TIME_W-1:0] behind;
+  wire [NBK_EPOCH_W-1:0] passed_epoch;
   wire [ NBK_TIME_W-1:0] shift_one;
   wire [ NBK_TIME_W-1:0] shift_two;
   wire [ NBK_TIME_W-1:0] shift_three;
-  wire                   first_start_valid;
-  wire [ NBK_TIME_W-1:0] first_start;
-  wire                   read_start_valid;
-  wire [ NBK_TIME_W-1:0] read_start;
-  wire                   stale_sync;
-  wire [NBK_EPOCH_W-1:0] stale_epoch;
 
   nbk_matcher_epochs u_epochs (
-      .clk              (clk),
-      .rst              (rst),
-      .now              (now),
-      .sync_load        (sync_load),
-      .sync_delta       (sync_delta),
-      .markers_passed   (markers_passed),
-      .epoch            (epoch),
-      .pending          (pending),
-      .skip_active      (skip_active),
-      .shift_one        (shift_one),
-      .shift_two        (shift_two),
-      .shift_three      (shift_three),
-      .first_start_valid(first_start_valid),
-      .first_start      (first_start),
-      .read_start_valid (read_start_valid),
-      .read_start       (read_start),
-      .stale_sync       (stale_sync),
-      .stale_epoch      (stale_epoch),
-      .freeze           (freeze)
+      .clk            (clk),
+      .rst            (rst),
+      .epoch          (epoch),
+      .sync_load      (sync_load),
+      .sync_delta     (sync_delta),
+      .pass           (s1_move),
+      .pass_marker    (s1_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO] == NBK_REC_SYNC_MARKER),
+      .pass_epoch     (s1_data_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO]),
+      .pass_stamp     (s1_data_reg[NBK_REC_STAMP_LO+:NBK_TIME_W]),
+      .pass_lost      (s1_lost_reg),
+      .pass_lost_delta(s1_lost_delta_reg),
+      .behind         (behind),
+      .passed_epoch   (passed_epoch),
+      .shift_one      (shift_one),
+      .shift_two      (shift_two),
+      .shift_three    (shift_three),
+      .freeze         (freeze)
   );
 
-  // Shifts that bring a stamp from one, two or three syncs back into the current base
+  // Shifts that bring a stamp from one, two or three loads back into the
+  // current base, for the merge's low-water mark and the buffer's oldest stamp
   wire [NBK_TIME_W-1:0] shift_table[0:3];
 
   assign shift_table[0] = {NBK_TIME_W{1'b0}};
@@ -204,7 +204,7 @@ module nbk_matcher (
       .sync_load          (sync_load),
       .sync_delta         (sync_delta),
       .decided            (decided_reg),
-      .retire_enable      (!freeze && !skip_active),
+      .retire_enable      (!freeze),
       .retire_take        (retire_take),
       .hit_valid          (count_hit),
       .hit_slot           (count_slot),
@@ -298,21 +298,16 @@ module nbk_matcher (
   assign retire_take = summary_emit && retire_valid;
   assign quick_take  = summary_emit && !retire_valid;
 
-  // A fourth sync makes the records of the oldest pending epoch stale
-  wire [3:0] strike;
-
   // Stage 1: record as read
-  reg s1_valid_reg;
-  reg [NBK_REC_W-1:0] s1_data_reg;
-  reg [NBK_LOST_W-1:0] s1_lost_reg;
-
   wire [KIND_W-1:0] s1_kind = s1_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
-  wire [NBK_EPOCH_W-1:0] s1_distance = current_epoch -
-      s1_data_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-  wire s1_counted = (s1_kind == NBK_REC_HIT) || (s1_kind == NBK_REC_RUN);
-  wire s1_stale = s1_counted && (skip_active || ({1'b0, s1_distance} > {1'b0, pending}));
-  wire [NBK_TIME_W-1:0] s1_first = s1_data_reg[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] +
-      shift_table[s1_distance];
+  wire s1_sync_marker = s1_kind == NBK_REC_SYNC_MARKER;
+  wire s1_consistent = s1_data_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] == passed_epoch;
+
+  // A record whose epoch differs from the passed markers' lies before a sync
+  // marker the buffer counted early, so its time is off by that marker's jump.
+  // Time markers are flagged as well, only to keep them out of the decided time.
+  wire s1_stale = !s1_sync_marker && !s1_consistent;
+  wire [NBK_TIME_W-1:0] s1_first = s1_data_reg[NBK_REC_STAMP_LO+:NBK_TIME_W] + behind;
   wire [CHANNEL_SPAN_W-1:0] s1_span = (s1_kind != NBK_REC_RUN) ? {CHANNEL_SPAN_W{1'b0}} :
       s1_data_reg[NBK_REC_BUFFER_RUN] ?
       {{(CHANNEL_SPAN_W - RUN_SPAN_W) {1'b0}}, s1_data_reg[NBK_REC_SPAN_LO+:RUN_SPAN_W]} :
@@ -337,27 +332,24 @@ module nbk_matcher (
   wire s2_ripe = !s2_lead[NBK_TIME_W-1] && (s2_lead != {NBK_TIME_W{1'b0}});
   wire s2_move = advance && s2_valid_reg && s2_go;
   wire s2_free = !s2_valid_reg || s2_move;
-  wire s1_move = s1_valid_reg && s2_free && !freeze;
+
+  // The record's own sync marker and those the buffer dropped right after it
+  // pass as the record moves on, so its own conversion above still counts them
+  assign s1_move     = s1_valid_reg && s2_free && !freeze;
 
   assign s_rec_ready = !s1_valid_reg || s1_move;
 
-  // The record's own sync marker and those the buffer dropped right after it.
-  // They pass as the record moves on, so its own stale decision above still
-  // sees them pending.
-  wire [NBK_LOST_W:0] s1_markers = {1'b0, s1_lost_reg} +
-      {{NBK_LOST_W{1'b0}}, s1_kind == NBK_REC_SYNC_MARKER};
-
-  assign markers_passed = s1_move ? s1_markers : {(NBK_LOST_W + 1) {1'b0}};
-
   always @(posedge clk) begin
     if (rst) begin
-      s1_valid_reg <= 1'b0;
-      s1_data_reg  <= {NBK_REC_W{1'b0}};
-      s1_lost_reg  <= {NBK_LOST_W{1'b0}};
+      s1_valid_reg      <= 1'b0;
+      s1_data_reg       <= {NBK_REC_W{1'b0}};
+      s1_lost_reg       <= {NBK_LOST_W{1'b0}};
+      s1_lost_delta_reg <= {NBK_TIME_W{1'b0}};
     end else if (s_rec_ready) begin
-      s1_valid_reg <= s_rec_valid;
-      s1_data_reg  <= s_rec_data;
-      s1_lost_reg  <= s_rec_lost;
+      s1_valid_reg      <= s_rec_valid;
+      s1_data_reg       <= s_rec_data;
+      s1_lost_reg       <= s_rec_lost;
+      s1_lost_delta_reg <= s_rec_lost_delta;
     end
   end
 
@@ -381,8 +373,7 @@ module nbk_matcher (
         s2_first_reg <= s2_first_reg + sync_delta;
         s2_last_reg  <= s2_last_reg + sync_delta;
       end
-      s2_stale_reg <= s2_stale_reg || strike[0];
-      s2_ripe_reg  <= s2_ripe;
+      s2_ripe_reg <= s2_ripe;
     end
   end
 
@@ -414,7 +405,6 @@ module nbk_matcher (
         s3_first_reg <= s3_first_reg + sync_delta;
         s3_last_reg  <= s3_last_reg + sync_delta;
       end
-      s3_stale_reg <= s3_stale_reg || strike[1];
     end
   end
 
@@ -463,11 +453,8 @@ module nbk_matcher (
       s4_mode_reg  <= s3_mode_reg;
       s4_match_reg <= s3_match;
       s4_alive_reg <= s3_alive;
-    end else begin
-      if (sync_load) begin
-        s4_first_reg <= s4_first_reg + sync_delta;
-      end
-      s4_stale_reg <= s4_stale_reg || strike[2];
+    end else if (sync_load) begin
+      s4_first_reg <= s4_first_reg + sync_delta;
     end
   end
 
@@ -555,29 +542,10 @@ module nbk_matcher (
       s5_match_reg <= s4_match_reg;
       s5_pick_reg  <= s4_pick;
       s5_multi_reg <= s4_multi;
-    end else begin
-      if (sync_load) begin
-        s5_first_reg <= s5_first_reg + sync_delta;
-      end
-      s5_stale_reg <= s5_stale_reg || strike[3];
+    end else if (sync_load) begin
+      s5_first_reg <= s5_first_reg + sync_delta;
     end
   end
-
-  // Stale strikes, one per held stage
-  genvar stage;
-  generate
-    for (stage = 0; stage < 4; stage = stage + 1) begin : g_strike
-      wire [NBK_REC_W-1:NBK_REC_EPOCH_LO] held = (stage == 0) ?
-          s2_data_reg[NBK_REC_W-1:NBK_REC_EPOCH_LO] : (stage == 1) ?
-          s3_data_reg[NBK_REC_W-1:NBK_REC_EPOCH_LO] : (stage == 2) ?
-          s4_data_reg[NBK_REC_W-1:NBK_REC_EPOCH_LO] : s5_data_reg[NBK_REC_W-1:NBK_REC_EPOCH_LO];
-      wire [KIND_W-1:0] held_kind = held[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
-
-      assign strike[stage] = stale_sync &&
-          ((held_kind == NBK_REC_HIT) || (held_kind == NBK_REC_RUN)) &&
-          (held[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] == stale_epoch);
-    end
-  endgenerate
 
   wire [KIND_W-1:0] s5_kind = s5_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
   wire              s5_hit = s5_kind == NBK_REC_HIT;
@@ -684,13 +652,11 @@ module nbk_matcher (
   // newer than the oldest record still undecided anywhere ahead of the matcher.
   wire [NBK_EPOCH_W-1:0] buffer_distance = current_epoch - oldest_epoch;
   wire [NBK_EPOCH_W-1:0] water_distance = current_epoch - low_water_epoch;
-  wire buffer_known = {1'b0, buffer_distance} <= {1'b0, pending};
-  wire water_known = {1'b0, water_distance} <= {1'b0, pending};
 
   reg own_valid;
   reg [NBK_TIME_W-1:0] own_time;
 
-  wire s1_holds = s1_valid_reg && !s1_stale && (s1_kind != NBK_REC_SYNC_MARKER);
+  wire s1_holds = s1_valid_reg && !s1_stale && !s1_sync_marker;
   wire s2_holds = s2_valid_reg && !s2_stale_reg && (s2_kind != NBK_REC_SYNC_MARKER);
   wire s3_holds = s3_valid_reg && !s3_stale_reg &&
       (s3_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER);
@@ -719,10 +685,8 @@ module nbk_matcher (
   reg  [  NBK_TIME_W:0] sample_buffer_reg;
   reg  [  NBK_TIME_W:0] sample_water_reg;
   reg  [  NBK_TIME_W:0] sample_own_reg;
-  reg  [  NBK_TIME_W:0] sample_start_reg;
   reg  [NBK_TIME_W-1:0] pair_head_reg;
   reg  [  NBK_TIME_W:0] pair_tail_reg;
-  reg  [  NBK_TIME_W:0] pair_start_reg;
 
   // The bound D is always there, so the head pair and the result always are
   // verilator lint_off UNUSEDSIGNAL
@@ -732,8 +696,6 @@ module nbk_matcher (
   wire [NBK_TIME_W-1:0] pick_head;
   wire                  pick_tail_valid;
   wire [NBK_TIME_W-1:0] pick_tail;
-  wire                  pick_rest_valid;
-  wire [NBK_TIME_W-1:0] pick_rest;
   wire [NBK_TIME_W-1:0] pick_final;
 
   nbk_matcher_oldest u_pick_head (
@@ -754,23 +716,32 @@ module nbk_matcher (
       .y      (pick_tail)
   );
 
-  nbk_matcher_oldest u_pick_rest (
-      .a_valid(pair_tail_reg[NBK_TIME_W]),
-      .a      (pair_tail_reg[NBK_TIME_W-1:0]),
-      .b_valid(pair_start_reg[NBK_TIME_W]),
-      .b      (pair_start_reg[NBK_TIME_W-1:0]),
-      .y_valid(pick_rest_valid),
-      .y      (pick_rest)
-  );
-
   nbk_matcher_oldest u_pick_final (
       .a_valid(1'b1),
       .a      (pair_head_reg),
-      .b_valid(pick_rest_valid),
-      .b      (pick_rest),
+      .b_valid(pair_tail_reg[NBK_TIME_W]),
+      .b      (pair_tail_reg[NBK_TIME_W-1:0]),
       .y_valid(pick_final_valid),
       .y      (pick_final)
   );
+
+  // Read floor: the current-base first stamp of the last record that left
+  // stage 1 with a time of its own. Stream order is time order in the current
+  // base, so no record still in the buffer is older, whatever its epoch.
+  reg                  read_floor_valid_reg;
+  reg [NBK_TIME_W-1:0] read_floor_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_floor_valid_reg <= 1'b0;
+      read_floor_reg       <= {NBK_TIME_W{1'b0}};
+    end else if (sync_load) begin
+      read_floor_reg <= read_floor_reg + sync_delta;
+    end else if (s1_move && s1_holds) begin
+      read_floor_valid_reg <= 1'b1;
+      read_floor_reg       <= s1_first;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -778,29 +749,25 @@ module nbk_matcher (
       sample_buffer_reg <= {(NBK_TIME_W + 1) {1'b0}};
       sample_water_reg  <= {(NBK_TIME_W + 1) {1'b0}};
       sample_own_reg    <= {(NBK_TIME_W + 1) {1'b0}};
-      sample_start_reg  <= {(NBK_TIME_W + 1) {1'b0}};
       pair_head_reg     <= {NBK_TIME_W{1'b0}};
       pair_tail_reg     <= {(NBK_TIME_W + 1) {1'b0}};
-      pair_start_reg    <= {(NBK_TIME_W + 1) {1'b0}};
       decided_reg       <= {NBK_TIME_W{1'b0}};
     end else begin
       sample_bound_reg <= bound_reg;
-      // A floor from before the last sync marker passed stands for the records
-      // after that marker, which start no earlier than its epoch
+      // The buffer's own oldest stamp is used only until the first record is
+      // read, because its two epoch bits cannot tell four pending syncs from none
       if (!oldest_valid) begin
         sample_buffer_reg <= {1'b0, oldest_stamp};
-      end else if (buffer_known) begin
-        sample_buffer_reg <= {1'b1, oldest_stamp + shift_table[buffer_distance]};
+      end else if (read_floor_valid_reg) begin
+        sample_buffer_reg <= {1'b1, read_floor_reg};
       end else begin
-        sample_buffer_reg <= {read_start_valid, read_start};
+        sample_buffer_reg <= {1'b1, oldest_stamp + shift_table[buffer_distance]};
       end
-      sample_water_reg <= {water_known, low_water + shift_table[water_distance]};
+      sample_water_reg <= {1'b1, low_water + shift_table[water_distance]};
       sample_own_reg   <= {own_valid, own_time};
-      sample_start_reg <= {first_start_valid, first_start};
 
       pair_head_reg    <= pick_head;
       pair_tail_reg    <= {pick_tail_valid, pick_tail};
-      pair_start_reg   <= sample_start_reg;
       decided_reg      <= pick_final;
     end
   end

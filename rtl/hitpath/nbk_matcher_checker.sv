@@ -7,7 +7,22 @@ module nbk_matcher_checker (
     input logic [ 48:0] m_evt,
     input logic         s_rec_ready,
     input logic         sync_load,
-    input logic [  4:0] markers,
+    input logic [ 31:0] sync_delta,
+    input logic         pass,
+    input logic         pass_marker,
+    input logic [  3:0] pass_lost,
+    input logic [ 31:0] pass_lost_delta,
+    input logic [ 31:0] behind,
+    input logic [  1:0] passed_epoch,
+    input logic         s1_valid,
+    input logic [  1:0] s1_kind,
+    input logic [  1:0] s1_epoch,
+    input logic         s1_stale,
+    input logic         s2_valid,
+    input logic         s2_free,
+    input logic         s2_stale,
+    input logic         advance,
+    input logic [  2:0] held_stale,
     input logic         out_push,
     input logic         out_ready,
     input logic         retire_take,
@@ -69,9 +84,57 @@ module nbk_matcher_checker (
       m_evt_valid && evt_fine && evt_kind == 2'd2 |-> evt_sample == 2'd0)
   else $error("nbk_matcher: fine hit tagged on sample %0d", evt_sample);
 
-  // No sync marker passes with a load, because the epoch bookkeeping would drop it
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> markers == 5'd0)
-  else $error("nbk_matcher: %0d sync markers passed with the load pulse", markers);
+  // Running sum of pending sync jumps. Stage 1 must never move in a load
+  // cycle, because the sum takes only one of the two.
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |-> !pass)
+  else $error("nbk_matcher: stage 1 moved in a load cycle");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sync_load |=> behind == $past(
+      behind + sync_delta
+  ))
+  else $error("nbk_matcher: a load did not add its jump to the running sum");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      !sync_load && !(pass && (pass_marker || pass_lost_delta != 32'd0)) |=> $stable(
+      behind
+  ))
+  else $error("nbk_matcher: running sum changed with no load and no marker passing");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      !(pass && (pass_marker || pass_lost != 4'd0)) |=> $stable(
+      passed_epoch
+  ))
+  else $error("nbk_matcher: passed epoch changed with no marker passing");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      pass && pass_marker && pass_lost == 4'd0 |=> passed_epoch == $past(
+      s1_epoch
+  ))
+  else $error("nbk_matcher: a sync marker passed without setting the epoch");
+
+  // Stale only by epoch, and decided once in stage 1
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      s1_valid && s1_stale |-> s1_epoch != passed_epoch)
+  else $error("nbk_matcher: record of the passed epoch %0d decided stale", passed_epoch);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      s1_valid && (s1_kind == 2'd0 || s1_kind == 2'd1) && s1_epoch != passed_epoch |-> s1_stale)
+  else
+    $error("nbk_matcher: record of epoch %0d taken after epoch %0d passed", s1_epoch, passed_epoch);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      pass |=> s2_valid && s2_stale == $past(
+      s1_stale
+  ))
+  else $error("nbk_matcher: stale flag not carried into stage 2");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s2_valid && !s2_free |=> $stable(
+      s2_stale
+  ))
+  else $error("nbk_matcher: stale flag of a held record changed in stage 2");
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !advance |=> $stable(held_stale))
+  else $error("nbk_matcher: stale flag of a held record changed in stages 3 to 5");
 
   // Windows are only compared for occupied slots
   assert property (@(posedge clk) disable iff (rst || !reset_seen) (window_valid & ~slot_valid) == 8'd0)
@@ -174,29 +237,44 @@ module nbk_matcher_checker (
 endmodule
 
 bind nbk_matcher nbk_matcher_checker u_matcher_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .m_evt_valid (m_evt_valid),
-    .m_evt_ready (m_evt_ready),
-    .m_evt       ({m_evt_fine, m_evt_q, m_evt_kind, m_evt_body}),
-    .s_rec_ready (s_rec_ready),
-    .sync_load   (sync_load),
-    .markers     (markers_passed),
-    .out_push    (out_push),
-    .out_ready   (out_ready),
-    .retire_take (retire_take),
-    .quick_take  (quick_take),
-    .window_valid(window_valid),
-    .slot_valid  (u_table.valid_reg),
-    .write_valid (u_summary.write_valid_reg),
-    .write_first (u_summary.write_first_reg),
-    .write_id    (u_summary.write_id_reg),
-    .write_own   (u_summary.write_own_reg),
-    .flags       (u_summary.flags_reg),
-    .start       (u_summary.start_reg),
-    .send_valid  (quick_valid),
-    .send_id     (quick_id),
-    .send_late   (quick_late),
-    .send_busy   (quick_busy),
-    .send_missed (quick_missed)
+    .clk            (clk),
+    .rst            (rst),
+    .m_evt_valid    (m_evt_valid),
+    .m_evt_ready    (m_evt_ready),
+    .m_evt          ({m_evt_fine, m_evt_q, m_evt_kind, m_evt_body}),
+    .s_rec_ready    (s_rec_ready),
+    .sync_load      (sync_load),
+    .sync_delta     (sync_delta),
+    .pass           (s1_move),
+    .pass_marker    (s1_sync_marker),
+    .pass_lost      (s1_lost_reg),
+    .pass_lost_delta(s1_lost_delta_reg),
+    .behind         (behind),
+    .passed_epoch   (passed_epoch),
+    .s1_valid       (s1_valid_reg),
+    .s1_kind        (s1_kind),
+    .s1_epoch       (s1_data_reg[61:60]),
+    .s1_stale       (s1_stale),
+    .s2_valid       (s2_valid_reg),
+    .s2_free        (s2_free),
+    .s2_stale       (s2_stale_reg),
+    .advance        (advance),
+    .held_stale     ({s5_stale_reg, s4_stale_reg, s3_stale_reg}),
+    .out_push       (out_push),
+    .out_ready      (out_ready),
+    .retire_take    (retire_take),
+    .quick_take     (quick_take),
+    .window_valid   (window_valid),
+    .slot_valid     (u_table.valid_reg),
+    .write_valid    (u_summary.write_valid_reg),
+    .write_first    (u_summary.write_first_reg),
+    .write_id       (u_summary.write_id_reg),
+    .write_own      (u_summary.write_own_reg),
+    .flags          (u_summary.flags_reg),
+    .start          (u_summary.start_reg),
+    .send_valid     (quick_valid),
+    .send_id        (quick_id),
+    .send_late      (quick_late),
+    .send_busy      (quick_busy),
+    .send_missed    (quick_missed)
 );

@@ -241,6 +241,7 @@ module nbk_chip #(
   wire                                            buffer_ready;
   wire [                           NBK_REC_W-1:0] buffer_data;
   wire [                          NBK_LOST_W-1:0] buffer_lost;
+  wire [                          NBK_TIME_W-1:0] buffer_lost_delta;
   wire                                            oldest_valid;
   wire [                          NBK_TIME_W-1:0] oldest_stamp;
   wire [                         NBK_EPOCH_W-1:0] oldest_epoch;
@@ -762,6 +763,7 @@ module nbk_chip #(
       .m_rec_ready        (buffer_ready),
       .m_rec_data         (buffer_data),
       .m_rec_lost         (buffer_lost),
+      .m_rec_lost_delta   (buffer_lost_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -790,6 +792,7 @@ module nbk_chip #(
       .s_rec_ready        (buffer_ready),
       .s_rec_data         (buffer_data),
       .s_rec_lost         (buffer_lost),
+      .s_rec_lost_delta   (buffer_lost_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
