@@ -1,6 +1,4 @@
-// Directed tests of nbk_matcher against small models of the window and summary flag rules.
-// The fine-time test sends the matcher's events through nbk_packet_builder and
-// checks the packets against the layouts and CRC of the specification.
+// Directed tests of nbk_matcher against small models of the window, summary flag and epoch rules
 module nbk_matcher_design_tb;
 
   `include "nbk_tb.svh"
@@ -33,11 +31,19 @@ module nbk_matcher_design_tb;
   logic [ 6:0] s_trig_id = '0;
   logic [31:0] s_trig_time = '0;
   logic [15:0] s_trig_age = '0;
+  logic        sync_load = 1'b0;
+  logic [31:0] sync_delta = '0;
+  logic [ 1:0] epoch = '0;
   logic        s_rec_valid;
   logic        s_rec_ready;
   logic [63:0] s_rec_data;
+  logic [ 3:0] s_rec_lost;
+  logic [31:0] s_rec_lost_delta;
   logic        oldest_valid;
   logic [31:0] oldest_stamp;
+  logic [ 1:0] oldest_epoch;
+  logic [31:0] low_water;
+  logic [ 1:0] low_water_epoch;
   logic        m_evt_valid;
   logic        m_evt_ready = 1'b1;
   logic [ 1:0] m_evt_kind;
@@ -59,23 +65,23 @@ module nbk_matcher_design_tb;
       .pre                (13'(pre)),
       .post               (16'(post)),
       .now                (now),
-      .epoch              (2'd0),
+      .epoch              (epoch),
       .s_trig_valid       (s_trig_valid),
       .s_trig_id          (s_trig_id),
       .s_trig_time        (s_trig_time),
       .s_trig_age         (s_trig_age),
-      .sync_load          (1'b0),
-      .sync_delta         (32'd0),
+      .sync_load          (sync_load),
+      .sync_delta         (sync_delta),
       .s_rec_valid        (s_rec_valid),
       .s_rec_ready        (s_rec_ready),
       .s_rec_data         (s_rec_data),
-      .s_rec_lost         (4'd0),
-      .s_rec_lost_delta   (32'd0),
+      .s_rec_lost         (s_rec_lost),
+      .s_rec_lost_delta   (s_rec_lost_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (2'd0),
-      .low_water          (now - 32'(HORIZON)),
-      .low_water_epoch    (2'd0),
+      .oldest_epoch       (oldest_epoch),
+      .low_water          (low_water),
+      .low_water_epoch    (low_water_epoch),
       .m_evt_valid        (m_evt_valid),
       .m_evt_ready        (evt_taken),
       .m_evt_kind         (m_evt_kind),
@@ -98,7 +104,12 @@ module nbk_matcher_design_tb;
   logic [63:0] pkt_data;
   logic [ 1:0] pkt_kind;
 
-  assign evt_taken = m_evt_ready && (!through_builder || builder_ready);
+  // With ready_period set, the output takes one event every so many cycles
+  int          cycle = 0;
+  int          ready_period = 0;
+
+  assign evt_taken = m_evt_ready && (ready_period == 0 || cycle % ready_period == 0) &&
+      (!through_builder || builder_ready);
 
   nbk_packet_builder u_builder (
       .clk               (clk),
@@ -132,12 +143,47 @@ module nbk_matcher_design_tb;
 
   logic [31:0] now_start = '0;
 
-  always @(posedge clk) now <= rst ? now_start : now + 1;
+  // Sync loads planned by cycle. A load puts the new tile time and epoch in
+  // force in the cycle of its pulse, as the timing unit does.
+  typedef struct {
+    int          load_cycle;
+    logic [31:0] delta;
+  } sync_t;
 
-  // Stimulus: records leave the merge at stamp + H + 1, like the merge
+  sync_t       syncs          [$];
+  int unsigned sync_index = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      now        <= now_start;
+      cycle      <= 0;
+      sync_index <= 0;
+      sync_load  <= 1'b0;
+      epoch      <= 2'd0;
+    end else if (sync_index < syncs.size() && syncs[sync_index].load_cycle == cycle + 1) begin
+      now        <= now + 32'd1 + syncs[sync_index].delta;
+      cycle      <= cycle + 1;
+      sync_index <= sync_index + 1;
+      sync_load  <= 1'b1;
+      sync_delta <= syncs[sync_index].delta;
+      epoch      <= epoch + 2'd1;
+    end else begin
+      now       <= now + 32'd1;
+      cycle     <= cycle + 1;
+      sync_load <= 1'b0;
+    end
+  end
+
+  // Stimulus: records leave the merge at stamp + H + 1, like the merge, or,
+  // in the sync tests, H + 1 cycles after the cycle they were made in. A
+  // record can carry sync markers that the hit buffer dropped after it.
   typedef struct {
     logic [63:0] data;
     logic [31:0] release_time;
+    int          made_cycle;
+    int          release_cycle;
+    logic [3:0]  lost;
+    logic [31:0] lost_delta;
   } record_t;
 
   typedef struct {
@@ -153,13 +199,51 @@ module nbk_matcher_design_tb;
 
   function automatic bit released(int unsigned index);
     logic [31:0] wait_left = records[index].release_time - now;
+    if (records[index].release_cycle >= 0) return cycle >= records[index].release_cycle;
     return wait_left == 0 || wait_left[31];
   endfunction
 
-  assign s_rec_valid  = (read_index < records.size()) && released(read_index);
-  assign s_rec_data   = s_rec_valid ? records[read_index].data : '0;
-  assign oldest_valid = s_rec_valid;
-  assign oldest_stamp = s_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+  function automatic logic [1:0] kind_of(int unsigned index);
+    return records[index].data[NBK_REC_KIND_HI:NBK_REC_KIND_LO];
+  endfunction
+
+  function automatic logic [1:0] epoch_of(int unsigned index);
+    return records[index].data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+  endfunction
+
+  // The buffer's oldest record with a stamp
+  function automatic int buffer_oldest();
+    for (int unsigned index = read_index; index < records.size(); index++) begin
+      if (!released(index)) break;
+      if (kind_of(index) != NBK_REC_SYNC_MARKER) return int'(index);
+    end
+    return -1;
+  endfunction
+
+  // The merge's low-water mark: now - H, or the stamp of a record of an older
+  // epoch that was made but has not yet left the merge
+  function automatic logic [33:0] merge_water();
+    for (int unsigned index = read_index; index < records.size(); index++) begin
+      if (released(index) || kind_of(index) == NBK_REC_SYNC_MARKER) continue;
+      if (records[index].made_cycle < 0 || records[index].made_cycle > cycle) break;
+      if (epoch_of(index) != epoch)
+        return {epoch_of(index), records[index].data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO]};
+      break;
+    end
+    return {epoch, now - 32'(HORIZON)};
+  endfunction
+
+  assign s_rec_valid      = (read_index < records.size()) && released(read_index);
+  assign s_rec_data       = s_rec_valid ? records[read_index].data : '0;
+  assign s_rec_lost       = s_rec_valid ? records[read_index].lost : '0;
+  assign s_rec_lost_delta = s_rec_valid ? records[read_index].lost_delta : '0;
+
+  int oldest_index;
+  assign oldest_index = buffer_oldest();
+  assign oldest_valid = oldest_index >= 0;
+  assign oldest_stamp = oldest_valid ? records[oldest_index].data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] : '0;
+  assign oldest_epoch = oldest_valid ? epoch_of(oldest_index) : '0;
+  assign {low_water_epoch, low_water} = merge_water();
 
   always @(posedge clk) begin
     if (rst) read_index <= 0;
@@ -219,8 +303,12 @@ module nbk_matcher_design_tb;
 
   task automatic add_record(logic [63:0] data);
     record_t entry;
-    entry.data         = data;
-    entry.release_time = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] + 32'(HORIZON + 1);
+    entry.data          = data;
+    entry.release_time  = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] + 32'(HORIZON + 1);
+    entry.made_cycle    = -1;
+    entry.release_cycle = -1;
+    entry.lost          = '0;
+    entry.lost_delta    = '0;
     records.push_back(entry);
   endtask
 
@@ -472,6 +560,9 @@ module nbk_matcher_design_tb;
     post    = window_post;
     records.delete();
     triggers.delete();
+    syncs.delete();
+    trigger_moments.delete();
+    ready_period = 0;
     seen.delete();
     packets.delete();
     now_start = first_now;
@@ -659,6 +750,7 @@ module nbk_matcher_design_tb;
   int pulses_late = 0;
   int pulses_busy = 0;
   int pulses_missed = 0;
+  int pulses_stale = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -666,11 +758,13 @@ module nbk_matcher_design_tb;
       pulses_late     <= 0;
       pulses_busy     <= 0;
       pulses_missed   <= 0;
+      pulses_stale    <= 0;
     end else begin
       pulses_accepted <= pulses_accepted + int'(trig_accepted_event);
       pulses_late     <= pulses_late + int'(trig_late_event);
       pulses_busy     <= pulses_busy + int'(trig_busy_event);
       pulses_missed   <= pulses_missed + int'(trig_missed_event);
+      pulses_stale    <= pulses_stale + int'(stale_event);
     end
   end
 
@@ -863,6 +957,204 @@ module nbk_matcher_design_tb;
     `NBK_CHECK(expected_flagged.size() < arrival_flagged.size(), "round: summaries replaced");
   endtask
 
+  // Sync tests. Records, loads and triggers are planned by cycle in the
+  // order they happen, so a stamp is the tile time of its cycle under the
+  // loads planned so far. A trigger never has a load between its moment and
+  // its arrival.
+  localparam int STORED = -2;
+  localparam int PLACE_LAST = -1;
+
+  int trigger_moments    [$];
+  int sync_sequence = 0;
+  int expected_stale = 0;
+
+  function automatic logic [31:0] time_at(int at);
+    logic [31:0] value = now_start + 32'(at);
+    foreach (syncs[index]) if (syncs[index].load_cycle <= at) value += syncs[index].delta;
+    return value;
+  endfunction
+
+  function automatic logic [1:0] epoch_at(int at);
+    int loads = 0;
+    foreach (syncs[index]) if (syncs[index].load_cycle <= at) loads++;
+    return 2'(loads);
+  endfunction
+
+  task automatic plan_record(logic [63:0] data, int at);
+    record_t entry;
+    entry.data                                    = data;
+    entry.data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] = epoch_at(at);
+    entry.release_time                            = '0;
+    entry.made_cycle                              = at;
+    entry.release_cycle                           = at + HORIZON + 1;
+    entry.lost                                    = '0;
+    entry.lost_delta                              = '0;
+    records.push_back(entry);
+  endtask
+
+  task automatic plan_hit(int channel, int at);
+    plan_record(make_hit(channel, time_at(at)), at);
+  endtask
+
+  task automatic plan_trigger(int id, int moment);
+    add_trigger(id, time_at(moment), 100);
+    trigger_moments.push_back(moment);
+  endtask
+
+  // A sync whose marker is stored, or dropped and counted with the record at
+  // place (the last one planned, or an earlier one)
+  task automatic plan_sync(int at, logic [31:0] delta, int place = STORED);
+    logic [63:0] marker = '0;
+    syncs.push_back('{at, delta});
+    sync_sequence++;
+    if (place == STORED) begin
+      marker[NBK_REC_KIND_HI:NBK_REC_KIND_LO]   = NBK_REC_SYNC_MARKER;
+      marker[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = delta;
+      marker[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO]     = 7'(sync_sequence);
+      plan_record(marker, at);
+    end else begin
+      int index = (place == PLACE_LAST) ? records.size() - 1 : place;
+      records[index].lost++;
+      records[index].lost_delta += delta;
+    end
+  endtask
+
+  // Expected events. A hit matches by cycles, because a stamp moved into
+  // any later time base keeps its distance to every trigger moment. The
+  // epoch of the passed sync markers counts dropped ones at their place,
+  // and a hit or run of another epoch is stale.
+  task automatic model_planned(logic [1:0] mode);
+    logic [1:0] passed = 2'd0;
+    outcomes.delete();
+    expected_records.delete();
+    expected_stale = 0;
+    foreach (triggers[which]) begin
+      outcome_t outcome = '{
+          id: triggers[which].id,
+          time_value: triggers[which].time_value,
+          accepted: 1'b1,
+          default: '0
+      };
+      outcomes.push_back(outcome);
+    end
+    foreach (records[index]) begin
+      logic [63:0] record = records[index].data;
+      if (kind_of(index) == NBK_REC_SYNC_MARKER) begin
+        logic [51:0] packet = '0;
+        packet[NBK_SMK_DELTA_HI:NBK_SMK_DELTA_LO] = record[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
+        packet[NBK_SMK_SEQ_HI:NBK_SMK_SEQ_LO]     = record[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO];
+        packet[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO] = epoch_of(index);
+        expected_records.push_back(ctrl_event(NBK_SUB_SYNC_MARKER, packet[48:8]));
+        passed = epoch_of(index);
+      end else if (kind_of(index) == NBK_REC_HIT) begin
+        int pick = -1;
+        if (epoch_of(index) != passed) begin
+          expected_stale++;
+        end else begin
+          foreach (trigger_moments[which]) begin
+            int moment = trigger_moments[which];
+            int made = records[index].made_cycle;
+            if (made >= moment - pre && made <= moment + post) begin
+              if (pick >= 0) `NBK_ERROR($sformatf("hit %0d planned in two windows", index));
+              pick = which;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          outcomes[pick].hits++;
+          expected_records.push_back(hit_event(record, 1'b1, 1'b0, outcomes[pick].id[2:0]));
+        end else if (mode != NBK_READOUT_TRIGGERED) begin
+          expected_records.push_back(hit_event(record, 1'b0, 1'b0, 3'd0));
+        end
+      end else begin
+        `NBK_ERROR($sformatf("record %0d of a kind the sync tests do not plan", index));
+      end
+      passed += records[index].lost[1:0];
+    end
+  endtask
+
+  task automatic finish_planned(logic [1:0] mode, string scenario, int cycles);
+    repeat (cycles) @(posedge clk);
+    model_planned(mode);
+    check_outputs(mode, scenario);
+    `NBK_CHECK_EQ(read_index, records.size(), $sformatf("%s records read", scenario));
+    `NBK_CHECK_EQ(pulses_accepted, triggers.size(), $sformatf("%s accepted pulses", scenario));
+    `NBK_CHECK_EQ(pulses_stale, expected_stale, $sformatf("%s stale pulses", scenario));
+    $display("%s: %0d events out, %0d triggers, %0d syncs, %0d stale", scenario, seen.size(),
+             triggers.size(), syncs.size(), expected_stale);
+  endtask
+
+  // A burst of 64 hits in one window is read out at one event per 50
+  // cycles, and six syncs load while most of it waits unread behind the
+  // held output. Every epoch after a load has four hits and a trigger of
+  // its own. Every hit must leave tagged with the trigger of its window.
+  localparam int SYNC_FIRST = 1600;
+  localparam int SYNC_SPACING = 300;
+
+  function automatic logic [31:0] jump(int index);
+    logic [31:0] jumps[6] = '{
+        32'h0001_0000,
+        32'hFFFF_F000,
+        32'h0000_0800,
+        32'h7000_0000,
+        32'h0000_0003,
+        32'hFFFF_0000
+    };
+    return jumps[index];
+  endfunction
+
+  task automatic plan_burst(int first_id, int hits);
+    plan_trigger(first_id, 1000 + 64);
+    for (int index = 0; index < hits; index++) plan_hit(index % 64, 1000 + 4 * index);
+  endtask
+
+  task automatic plan_epoch_hits(int at);
+    for (int index = 0; index < 4; index++) plan_hit(5 * index + 1, at + 50 + 3 * index);
+  endtask
+
+  task automatic scenario_sync_held(logic [1:0] mode, string name);
+    start(32'h0600_0000, mode, DEFAULT_LATENCY, DEFAULT_PRE, 200);
+    ready_period = 50;
+    plan_burst(20, 64);
+    for (int index = 0; index < 6; index++) begin
+      int at = SYNC_FIRST + SYNC_SPACING * index;
+      plan_sync(at, jump(index));
+      plan_epoch_hits(at);
+      plan_trigger(21 + index, at + 60);
+    end
+    finish_planned(mode, name, 12000);
+    `NBK_CHECK_EQ(expected_stale, 0, $sformatf("%s plan without stale hits", name));
+  endtask
+
+  // Sync markers dropped by the hit buffer. The second and third loads are
+  // both counted with the last hit of epoch 1 (the sum of two jumps), the
+  // fifth with the stored marker of the empty epoch 4, and the sixth at that
+  // same place ahead of where it stood, so the hits of epoch 5 are stale.
+  task automatic scenario_lost_sum(logic [1:0] mode, string name);
+    int place;
+    start(32'hFFFF_F000, mode, DEFAULT_LATENCY, DEFAULT_PRE, 200);
+    ready_period = 20;
+    plan_burst(20, 16);
+    plan_sync(SYNC_FIRST, jump(0));
+    plan_epoch_hits(SYNC_FIRST);
+    plan_trigger(21, SYNC_FIRST + 60);
+    plan_sync(SYNC_FIRST + SYNC_SPACING, jump(1), PLACE_LAST);
+    plan_sync(SYNC_FIRST + 2 * SYNC_SPACING, jump(2), PLACE_LAST);
+    plan_epoch_hits(SYNC_FIRST + 2 * SYNC_SPACING);
+    plan_trigger(22, SYNC_FIRST + 2 * SYNC_SPACING + 60);
+    plan_sync(SYNC_FIRST + 3 * SYNC_SPACING, jump(3));
+    place = records.size() - 1;
+    plan_sync(SYNC_FIRST + 4 * SYNC_SPACING, jump(4), place);
+    plan_epoch_hits(SYNC_FIRST + 4 * SYNC_SPACING);
+    plan_trigger(23, SYNC_FIRST + 4 * SYNC_SPACING + 60);
+    plan_sync(SYNC_FIRST + 5 * SYNC_SPACING, jump(5), place);
+    plan_epoch_hits(SYNC_FIRST + 5 * SYNC_SPACING);
+    plan_trigger(24, SYNC_FIRST + 5 * SYNC_SPACING + 60);
+    finish_planned(mode, name, 8000);
+    `NBK_CHECK_EQ(records[place].lost, 4'd2, $sformatf("%s markers at the moved place", name));
+    `NBK_CHECK_EQ(expected_stale, 4, $sformatf("%s stale hits planned", name));
+  endtask
+
   initial begin
     string test_name;
     void'($urandom(nbk_tb_pkg::tb_seed()));
@@ -883,6 +1175,14 @@ module nbk_matcher_design_tb;
         scenario_spread(NBK_READOUT_COMBINED, 120, "spread across the ID wrap combined");
       end
       "round": scenario_round();
+      "sync_held": begin
+        scenario_sync_held(NBK_READOUT_TRIGGERED, "sync held triggered");
+        scenario_sync_held(NBK_READOUT_COMBINED, "sync held combined");
+      end
+      "lost_sum": begin
+        scenario_lost_sum(NBK_READOUT_TRIGGERED, "lost sum triggered");
+        scenario_lost_sum(NBK_READOUT_COMBINED, "lost sum combined");
+      end
       "fine": begin
         scenario_fine(NBK_READOUT_TRIGGERED, "fine triggered");
         scenario_fine(NBK_READOUT_COMBINED, "fine combined");

@@ -26,3 +26,11 @@ TEST_matcher_design_fine_ARGS := +seed=4 +test=fine +timeout=200000
 TESTS += matcher_design_spread
 TEST_matcher_design_spread_BENCH := matcher_design_tb
 TEST_matcher_design_spread_ARGS := +seed=5 +test=spread +timeout=200000
+
+TESTS += matcher_design_sync_held
+TEST_matcher_design_sync_held_BENCH := matcher_design_tb
+TEST_matcher_design_sync_held_ARGS := +seed=6 +test=sync_held +timeout=200000
+
+TESTS += matcher_design_lost_sum
+TEST_matcher_design_lost_sum_BENCH := matcher_design_tb
+TEST_matcher_design_lost_sum_ARGS := +seed=7 +test=lost_sum +timeout=200000
