@@ -174,6 +174,25 @@ module matcher_once_formal (
     end
   end
 
+  // With no sync in the harness, the running sum and the passed epoch move
+  // only when a record with dropped sync markers passes stage 1, and no hit
+  // is stale before that
+  logic lost_passed_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) lost_passed_reg <= 1'b0;
+    else if (dut.s1_move && (dut.s1_lost_reg != '0 || dut.s1_lost_delta_reg != '0))
+      lost_passed_reg <= 1'b1;
+  end
+
+  always_comb begin
+    if (!rst && !lost_passed_reg) begin
+      assert (dut.behind == '0);
+      assert (dut.passed_epoch == epoch);
+      assert (!(dut.s1_valid_reg && dut.s1_stale));
+    end
+  end
+
 `ifndef NO_INVARIANTS
   // Invariants for the induction step
 
@@ -199,6 +218,14 @@ module matcher_once_formal (
       assert (queue_tail == 2'(queue_head + queue_count));
       assert (dut.u_out_queue.ready_reg == (queue_count != 3'(OUT_DEPTH)));
       assert (dut.u_out_queue.valid_reg == (queue_count != 3'd0));
+    end
+  end
+
+  // Stage 1 holds only records the harness sends: no sync marker, one epoch
+  always_comb begin
+    if (!rst && dut.s1_valid_reg) begin
+      assert (dut.s1_data_reg[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER);
+      assert (dut.s1_data_reg[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] == epoch);
     end
   end
 
@@ -277,7 +304,7 @@ module matcher_once_formal (
   // Reachability: the trigger table full, a hit stamped before the tile time
   // wrapped leaving after it, tagged, a hit tagged with the multi-match flag,
   // a later sample of a matched fine-time hit leaving untagged in triggered
-  // mode, and both marked hits leaving
+  // mode, both marked hits leaving, and a stale hit or run leaving
   wire [TW-1:0] evt_stamp = evt_body[NBK_HIT_STAMP_LO-8+:TW];
   wire          evt_tagged = evt_kind == NBK_KIND_TAG;
   wire          evt_multi = evt_body[NBK_HIT_MULTI-8];
@@ -290,6 +317,7 @@ module matcher_once_formal (
       cover (triggered && evt_fine && !evt_tagged);
     end
     if (!rst && second_leaves) cover (first_left_reg);
+    if (!rst) cover (stale_event);
   end
 `endif
 

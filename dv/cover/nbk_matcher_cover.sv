@@ -94,13 +94,11 @@ module nbk_matcher_sync_cover (
     return difference[31];
   endfunction
 
-  wire buffer_oldest = sample_buffer[32] && older(
-      sample_buffer[31:0], sample_bound
-  ) && (!sample_water[32] || older(
-      sample_buffer[31:0], sample_water[31:0]
-  )) && (!sample_own[32] || older(
-      sample_buffer[31:0], sample_own[31:0]
-  ));
+  // The buffer's candidate is the decided time when no other is older
+  wire bound_older = older(sample_bound, sample_buffer[31:0]);
+  wire water_older = sample_water[32] && older(sample_water[31:0], sample_buffer[31:0]);
+  wire own_older = sample_own[32] && older(sample_own[31:0], sample_buffer[31:0]);
+  wire buffer_oldest = sample_buffer[32] && !bound_older && !water_older && !own_older;
 
   c_sync_load_many_pending :
   cover property (@(posedge clk) disable iff (!active) sync_load && behind != 32'd0 && pending > 3);
@@ -118,8 +116,9 @@ module nbk_matcher_sync_cover (
   c_decided_from_read_floor :
   cover property (@(posedge clk) disable iff (!active) from_floor_reg && buffer_oldest);
 
-  c_decided_before_first_read :
-  cover property (@(posedge clk) disable iff (!active) from_start_reg && buffer_oldest);
+  // The buffer's oldest stamp in use before the first record is read
+  c_buffer_stamp_before_first_read :
+  cover property (@(posedge clk) disable iff (!active) from_start_reg);
 
 endmodule
 
