@@ -1155,6 +1155,22 @@ module nbk_matcher_design_tb;
     `NBK_CHECK_EQ(expected_stale, 4, $sformatf("%s stale hits planned", name));
   endtask
 
+  // The output is held from reset, so nine sync markers fill the matcher
+  // and a hit waits unread behind them while four more syncs load. No
+  // record with a time has left stage 1 yet.
+  task automatic scenario_startup_held(logic [1:0] mode, string name);
+    start(32'h0800_0000, mode, DEFAULT_LATENCY, DEFAULT_PRE, 200);
+    m_evt_ready <= 1'b0;
+    for (int index = 0; index < 9; index++) plan_sync(SYNC_SPACING * (index + 1), 32'h0000_0100);
+    plan_hit(7, SYNC_SPACING * 9 + 60);
+    plan_trigger(20, SYNC_SPACING * 9 + 70);
+    for (int index = 0; index < 4; index++) plan_sync(SYNC_SPACING * (index + 10), 32'hFFFF_C000);
+    repeat (7000) @(posedge clk);
+    `NBK_CHECK_EQ(seen.size(), 0, $sformatf("%s nothing leaves while held", name));
+    m_evt_ready <= 1'b1;
+    finish_planned(mode, name, 2000);
+  endtask
+
   initial begin
     string test_name;
     void'($urandom(nbk_tb_pkg::tb_seed()));
@@ -1167,18 +1183,19 @@ module nbk_matcher_design_tb;
         scenario_quiet();
         scenario_held();
       end
-      "flood": scenario_flood();
+      "flood":        scenario_flood();
       "spread": begin
         scenario_spread(NBK_READOUT_TRIGGERED, 40, "spread triggered");
         scenario_spread(NBK_READOUT_COMBINED, 40, "spread combined");
         scenario_spread(NBK_READOUT_TRIGGERED, 120, "spread across the ID wrap");
         scenario_spread(NBK_READOUT_COMBINED, 120, "spread across the ID wrap combined");
       end
-      "round": scenario_round();
+      "round":        scenario_round();
       "sync_held": begin
         scenario_sync_held(NBK_READOUT_TRIGGERED, "sync held triggered");
         scenario_sync_held(NBK_READOUT_COMBINED, "sync held combined");
       end
+      "startup_held": scenario_startup_held(NBK_READOUT_TRIGGERED, "startup held");
       "lost_sum": begin
         scenario_lost_sum(NBK_READOUT_TRIGGERED, "lost sum triggered");
         scenario_lost_sum(NBK_READOUT_COMBINED, "lost sum combined");
@@ -1188,7 +1205,7 @@ module nbk_matcher_design_tb;
         scenario_fine(NBK_READOUT_COMBINED, "fine combined");
         scenario_fine(NBK_READOUT_STREAM, "fine streaming");
       end
-      default: `NBK_ERROR({"unknown test ", test_name});
+      default:        `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;
   end
