@@ -14,7 +14,6 @@ module matcher_once_formal (
     input logic [31:0] rec_lost_delta,
     input logic        watch,
     input logic        oldest_valid,
-    input logic [31:0] oldest_stamp,
     input logic [31:0] low_water,
     input logic        evt_ready
 );
@@ -119,8 +118,6 @@ module matcher_once_formal (
       .s_rec_lost         (rec_lost[NBK_LOST_W-1:0]),
       .s_rec_lost_delta   (rec_lost_delta[TW-1:0]),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp[TW-1:0]),
-      .oldest_epoch       (epoch),
       .low_water          (low_water[TW-1:0]),
       .low_water_epoch    (epoch),
       .m_evt_valid        (evt_valid),

@@ -28,8 +28,6 @@ module nbk_buffer_tb;
   logic [NBK_REC_W-1:0] out_data;
   logic [NBK_LOST_W-1:0] out_lost;
   logic                 oldest_valid;
-  logic [         31:0] oldest_stamp;
-  logic [          1:0] oldest_epoch;
   logic                 drop_event;
   logic                 saturated_event;
   logic [         11:0] level;
@@ -45,8 +43,6 @@ module nbk_buffer_tb;
       .m_rec_data         (out_data),
       .m_rec_lost         (out_lost),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .buf_drop_event     (drop_event),
       .run_saturated_event(saturated_event),
       .level              (level)

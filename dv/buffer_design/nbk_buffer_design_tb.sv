@@ -28,8 +28,6 @@ module nbk_buffer_design_tb;
   logic [          3:0] m_rec_lost;
   logic [         31:0] m_rec_lost_delta;
   logic                 oldest_valid;
-  logic [         31:0] oldest_stamp;
-  logic [          1:0] oldest_epoch;
   logic                 buf_drop_event;
   logic                 run_saturated_event;
   logic [         11:0] level;
@@ -46,8 +44,6 @@ module nbk_buffer_design_tb;
       .m_rec_lost         (m_rec_lost),
       .m_rec_lost_delta   (m_rec_lost_delta),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .buf_drop_event     (buf_drop_event),
       .run_saturated_event(run_saturated_event),
       .level              (level)
@@ -602,14 +598,10 @@ module nbk_buffer_design_tb;
     // Flood with the output held: the buffer fills, hits go into runs, and a
     // time marker and a sync marker still get in
     m_rec_ready <= 1'b0;
-    begin
-      automatic int unsigned first_unread = next_in;
-      for (int index = 0; index < FLOOD_HITS; index++) send_hit_group(1, index % 64);
-      repeat (5) @(posedge clk);
-      `NBK_CHECK(oldest_valid, "oldest valid while held");
-      `NBK_CHECK_EQ(oldest_stamp, stamp_of(sent[first_unread]), "oldest stamp while held");
-      `NBK_CHECK(level >= 12'd2040, "buffer full while held");
-    end
+    for (int index = 0; index < FLOOD_HITS; index++) send_hit_group(1, index % 64);
+    repeat (5) @(posedge clk);
+    `NBK_CHECK(oldest_valid, "oldest valid while held");
+    `NBK_CHECK(level >= 12'd2040, "buffer full while held");
     send(make_marker(NBK_REC_TIME_MARKER, {stamp_now[31:24] + 8'd1, 24'd0}, 2'd0));
     stamp_now = {stamp_now[31:24] + 8'd1, 24'd0} + 5;
     for (int index = 0; index < 40; index++) send_hit_group(1, index % 64);

@@ -55,7 +55,6 @@ module nbk_matcher_sync_cover (
     input logic        counted,
     input logic        stale,
     input logic        oldest_valid,
-    input logic        read_floor_valid,
     input logic [31:0] sample_bound,
     input logic [32:0] sample_buffer,
     input logic [32:0] sample_water,
@@ -80,13 +79,20 @@ module nbk_matcher_sync_cover (
     else if (pass) pending <= (pending > int'(passing)) ? pending - int'(passing) : 0;
   end
 
-  // Which candidate the buffer sample came from
-  logic from_floor_reg;
-  logic from_start_reg;
+  // Whether the read floor still holds its reset value
+  logic record_left;
 
   always @(posedge clk) begin
-    from_floor_reg <= oldest_valid && read_floor_valid;
-    from_start_reg <= oldest_valid && !read_floor_valid;
+    if (rst) record_left <= 1'b0;
+    else if (pass && !pass_marker && !stale) record_left <= 1'b1;
+  end
+
+  logic from_floor_reg;
+  logic from_reset_reg;
+
+  always @(posedge clk) begin
+    from_floor_reg <= oldest_valid && record_left;
+    from_reset_reg <= oldest_valid && !record_left;
   end
 
   function automatic logic older(logic [31:0] a, logic [31:0] b);
@@ -116,9 +122,9 @@ module nbk_matcher_sync_cover (
   c_decided_from_read_floor :
   cover property (@(posedge clk) disable iff (!active) from_floor_reg && buffer_oldest);
 
-  // The buffer's oldest stamp in use before the first record is read
-  c_buffer_stamp_before_first_read :
-  cover property (@(posedge clk) disable iff (!active) from_start_reg);
+  // The read floor of the reset is the decided time before any record has left stage 1
+  c_decided_from_reset_floor :
+  cover property (@(posedge clk) disable iff (!active) from_reset_reg && buffer_oldest);
 
 endmodule
 
@@ -134,7 +140,6 @@ bind nbk_matcher nbk_matcher_sync_cover u_matcher_sync_cover (
     .counted         ((s1_kind == NBK_REC_HIT) || (s1_kind == NBK_REC_RUN)),
     .stale           (s1_stale),
     .oldest_valid    (oldest_valid),
-    .read_floor_valid(read_floor_valid_reg),
     .sample_bound    (sample_bound_reg),
     .sample_buffer   (sample_buffer_reg),
     .sample_water    (sample_water_reg),

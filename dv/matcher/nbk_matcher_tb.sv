@@ -64,8 +64,6 @@ module nbk_matcher_tb;
       .s_rec_data         (rec_data),
       .s_rec_lost         (rec_lost),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .low_water          (low_water),
       .low_water_epoch    (low_water_epoch),
       .m_evt_valid        (evt_valid),

@@ -40,8 +40,6 @@ module nbk_matcher_design_tb;
   logic [ 3:0] s_rec_lost;
   logic [31:0] s_rec_lost_delta;
   logic        oldest_valid;
-  logic [31:0] oldest_stamp;
-  logic [ 1:0] oldest_epoch;
   logic [31:0] low_water;
   logic [ 1:0] low_water_epoch;
   logic        m_evt_valid;
@@ -78,8 +76,6 @@ module nbk_matcher_design_tb;
       .s_rec_lost         (s_rec_lost),
       .s_rec_lost_delta   (s_rec_lost_delta),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .low_water          (low_water),
       .low_water_epoch    (low_water_epoch),
       .m_evt_valid        (m_evt_valid),
@@ -241,8 +237,6 @@ module nbk_matcher_design_tb;
   int oldest_index;
   assign oldest_index = buffer_oldest();
   assign oldest_valid = oldest_index >= 0;
-  assign oldest_stamp = oldest_valid ? records[oldest_index].data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] : '0;
-  assign oldest_epoch = oldest_valid ? epoch_of(oldest_index) : '0;
   assign {low_water_epoch, low_water} = merge_water();
 
   always @(posedge clk) begin

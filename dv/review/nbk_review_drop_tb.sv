@@ -219,8 +219,6 @@ module nbk_review_drop_tb;
   logic        m_rec_ready = 1'b0;
   logic [63:0] m_rec_data;
   logic        oldest_valid;
-  logic [31:0] oldest_stamp;
-  logic [ 1:0] oldest_epoch;
   logic        buf_drop_event;
   logic        buffer_saturated_event;
   logic [11:0] level;
@@ -235,9 +233,8 @@ module nbk_review_drop_tb;
       .m_rec_ready(m_rec_ready),
       .m_rec_data(m_rec_data),
       .m_rec_lost(),
+      .m_rec_lost_delta(),
       .oldest_valid(oldest_valid),
-      .oldest_stamp(oldest_stamp),
-      .oldest_epoch(oldest_epoch),
       .buf_drop_event(buf_drop_event),
       .run_saturated_event(buffer_saturated_event),
       .level(level)

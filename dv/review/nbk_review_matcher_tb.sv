@@ -35,9 +35,8 @@ module nbk_review_matcher_tb;
   logic        s_rec_ready;
   logic [63:0] s_rec_data = '0;
   logic [ 3:0] s_rec_lost = '0;
+  logic [31:0] s_rec_lost_delta = '0;
   logic        oldest_valid = 1'b0;
-  logic [31:0] oldest_stamp = '0;
-  logic [ 1:0] oldest_epoch = '0;
   logic [31:0] low_water = '0;
   logic [ 1:0] low_water_epoch = '0;
   logic        m_evt_valid;
@@ -132,7 +131,6 @@ module nbk_review_matcher_tb;
       s_rec_valid <= buffer_queue.size() > 0;
       s_rec_data <= buffer_queue.size() > 0 ? buffer_queue[0] : '0;
       oldest_valid <= buffer_queue.size() > 0;
-      oldest_stamp <= buffer_queue.size() > 0 ? buffer_stamp[0] : '0;
       m_evt_ready <= !stop_events && ($urandom_range(0, 3) != 0);
     end
   end

@@ -18,8 +18,6 @@ module nbk_hit_buffer (
     m_rec_lost,
     m_rec_lost_delta,
     oldest_valid,
-    oldest_stamp,
-    oldest_epoch,
     buf_drop_event,
     run_saturated_event,
     level
@@ -73,8 +71,6 @@ module nbk_hit_buffer (
   output wire [NBK_TIME_W-1:0] m_rec_lost_delta;
 
   output wire oldest_valid;
-  output wire [NBK_TIME_W-1:0] oldest_stamp;
-  output wire [NBK_EPOCH_W-1:0] oldest_epoch;
 
   output wire buf_drop_event;
   output wire run_saturated_event;
@@ -442,79 +438,34 @@ module nbk_hit_buffer (
       (s_rec_data[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER);
   wire held_inside = inflight_reg || (stored != {LEVEL_W{1'b0}}) || spill_valid_reg;
 
-  // The floor is a stamp no newer than any unread record. Words in the banks
-  // are invisible until read, and a sync marker carries no stamp, so both are
-  // covered by the floor.
+  // The matcher needs to know only whether a stamped record is still unread,
+  // because its own read floor is no newer than any of them. Words in the
+  // banks are invisible until read, so once a stamped record has come in we
+  // count everything held inside as stamped.
   reg floor_valid_reg;
-  reg [NBK_TIME_W-1:0] floor_stamp_reg;
-  reg [NBK_EPOCH_W-1:0] floor_epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       floor_valid_reg <= 1'b0;
-      floor_stamp_reg <= {NBK_TIME_W{1'b0}};
-      floor_epoch_reg <= {NBK_EPOCH_W{1'b0}};
-    end else if (m_rec_valid && m_rec_ready && out_stamped) begin
+    end else if (in_stamped) begin
       floor_valid_reg <= 1'b1;
-      floor_stamp_reg <= m_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
-      floor_epoch_reg <= m_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-    end else if (!floor_valid_reg && in_stamped) begin
-      floor_valid_reg <= 1'b1;
-      floor_stamp_reg <= in_stamp;
-      floor_epoch_reg <= in_epoch;
     end
   end
 
-  reg                   oldest_valid_next;
-  reg [ NBK_TIME_W-1:0] oldest_stamp_next;
-  reg [NBK_EPOCH_W-1:0] oldest_epoch_next;
-
-  always @* begin
-    oldest_valid_next = floor_valid_reg;
-    oldest_stamp_next = floor_stamp_reg;
-    oldest_epoch_next = floor_epoch_reg;
-    if (m_rec_valid) begin
-      if (out_stamped) begin
-        oldest_valid_next = 1'b1;
-        oldest_stamp_next = m_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
-        oldest_epoch_next = m_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-      end
-    end else if (!held_inside) begin
-      if (run_pending_reg) begin
-        oldest_valid_next = 1'b1;
-        oldest_stamp_next = run_first_reg;
-        oldest_epoch_next = run_epoch_reg;
-      end else if (in_stamped) begin
-        oldest_valid_next = 1'b1;
-        oldest_stamp_next = in_stamp;
-        oldest_epoch_next = in_epoch;
-      end else if (s_rec_stamped) begin
-        oldest_valid_next = 1'b1;
-        oldest_stamp_next = s_rec_data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
-        oldest_epoch_next = s_rec_data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
-      end else begin
-        oldest_valid_next = 1'b0;
-      end
-    end
-  end
+  wire oldest_valid_next = m_rec_valid ? (out_stamped || floor_valid_reg) :
+      held_inside ? floor_valid_reg : (run_pending_reg || in_stamped || s_rec_stamped);
 
   reg                   oldest_valid_reg;
-  reg [ NBK_TIME_W-1:0] oldest_stamp_reg;
-  reg [NBK_EPOCH_W-1:0] oldest_epoch_reg;
   reg                   drop_event_reg;
   reg                   saturated_event_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       oldest_valid_reg    <= 1'b0;
-      oldest_stamp_reg    <= {NBK_TIME_W{1'b0}};
-      oldest_epoch_reg    <= {NBK_EPOCH_W{1'b0}};
       drop_event_reg      <= 1'b0;
       saturated_event_reg <= 1'b0;
     end else begin
       oldest_valid_reg <= oldest_valid_next;
-      oldest_stamp_reg <= oldest_stamp_next;
-      oldest_epoch_reg <= oldest_epoch_next;
       drop_event_reg <= drop_record;
       saturated_event_reg <= run_discard || (open && open_span_over) ||
           (fold && fold_over && !run_saturated_reg);
@@ -522,8 +473,6 @@ module nbk_hit_buffer (
   end
 
   assign oldest_valid        = oldest_valid_reg;
-  assign oldest_stamp        = oldest_stamp_reg;
-  assign oldest_epoch        = oldest_epoch_reg;
   assign buf_drop_event      = drop_event_reg;
   assign run_saturated_event = saturated_event_reg;
   assign level               = stored;

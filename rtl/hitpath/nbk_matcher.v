@@ -28,8 +28,6 @@ module nbk_matcher (
     s_rec_lost,
     s_rec_lost_delta,
     oldest_valid,
-    oldest_stamp,
-    oldest_epoch,
     low_water,
     low_water_epoch,
     m_evt_valid,
@@ -91,8 +89,6 @@ module nbk_matcher (
   input wire [NBK_TIME_W-1:0] s_rec_lost_delta;
 
   input wire oldest_valid;
-  input wire [NBK_TIME_W-1:0] oldest_stamp;
-  input wire [NBK_EPOCH_W-1:0] oldest_epoch;
   input wire [NBK_TIME_W-1:0] low_water;
   input wire [NBK_EPOCH_W-1:0] low_water_epoch;
 
@@ -146,7 +142,7 @@ module nbk_matcher (
   );
 
   // Shifts that bring a stamp from one, two or three loads back into the
-  // current base, for the merge's low-water mark and the buffer's oldest stamp
+  // current base, for the merge's low-water mark
   wire [NBK_TIME_W-1:0] shift_table[0:3];
 
   assign shift_table[0] = {NBK_TIME_W{1'b0}};
@@ -650,7 +646,6 @@ module nbk_matcher (
 
   // Decided time. The candidates are sampled together, so the minimum is never
   // newer than the oldest record still undecided anywhere ahead of the matcher.
-  wire [NBK_EPOCH_W-1:0] buffer_distance = current_epoch - oldest_epoch;
   wire [NBK_EPOCH_W-1:0] water_distance = current_epoch - low_water_epoch;
 
   reg own_valid;
@@ -727,19 +722,17 @@ module nbk_matcher (
 
   // Read floor: the current-base first stamp of the last record that left
   // stage 1 with a time of its own. Stream order is time order in the current
-  // base, so no record still in the buffer is older, whatever its epoch.
-  reg                  read_floor_valid_reg;
+  // base, so no record still in the buffer is older, whatever its epoch. It
+  // starts at the tile time of the reset, which no later stamp precedes.
   reg [NBK_TIME_W-1:0] read_floor_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      read_floor_valid_reg <= 1'b0;
-      read_floor_reg       <= {NBK_TIME_W{1'b0}};
+      read_floor_reg <= now;
     end else if (sync_load) begin
       read_floor_reg <= read_floor_reg + sync_delta;
     end else if (s1_move && s1_holds) begin
-      read_floor_valid_reg <= 1'b1;
-      read_floor_reg       <= s1_first;
+      read_floor_reg <= s1_first;
     end
   end
 
@@ -753,16 +746,8 @@ module nbk_matcher (
       pair_tail_reg     <= {(NBK_TIME_W + 1) {1'b0}};
       decided_reg       <= {NBK_TIME_W{1'b0}};
     end else begin
-      sample_bound_reg <= bound_reg;
-      // The buffer's own oldest stamp is used only until the first record is
-      // read, because its two epoch bits cannot tell four pending syncs from none
-      if (!oldest_valid) begin
-        sample_buffer_reg <= {1'b0, oldest_stamp};
-      end else if (read_floor_valid_reg) begin
-        sample_buffer_reg <= {1'b1, read_floor_reg};
-      end else begin
-        sample_buffer_reg <= {1'b1, oldest_stamp + shift_table[buffer_distance]};
-      end
+      sample_bound_reg  <= bound_reg;
+      sample_buffer_reg <= {oldest_valid, read_floor_reg};
       sample_water_reg <= {1'b1, low_water + shift_table[water_distance]};
       sample_own_reg   <= {own_valid, own_time};
 

@@ -243,8 +243,6 @@ module nbk_chip #(
   wire [                          NBK_LOST_W-1:0] buffer_lost;
   wire [                          NBK_TIME_W-1:0] buffer_lost_delta;
   wire                                            oldest_valid;
-  wire [                          NBK_TIME_W-1:0] oldest_stamp;
-  wire [                         NBK_EPOCH_W-1:0] oldest_epoch;
   wire                                            buf_drop_event;
   wire                                            buf_run_saturated_event;
   // The buffer level and the counter clear pulse have no user at the top
@@ -765,8 +763,6 @@ module nbk_chip #(
       .m_rec_lost         (buffer_lost),
       .m_rec_lost_delta   (buffer_lost_delta),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .buf_drop_event     (buf_drop_event),
       .run_saturated_event(buf_run_saturated_event),
       .level              (buffer_level)
@@ -794,8 +790,6 @@ module nbk_chip #(
       .s_rec_lost         (buffer_lost),
       .s_rec_lost_delta   (buffer_lost_delta),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .low_water          (low_water),
       .low_water_epoch    (low_water_epoch),
       .m_evt_valid        (evt_valid),
