@@ -27,6 +27,7 @@ module nbk_buffer_tb;
   logic                 out_ready = 1'b0;
   logic [NBK_REC_W-1:0] out_data;
   logic [NBK_LOST_W-1:0] out_lost;
+  logic [NBK_TIME_W-1:0] out_delta;
   logic                 oldest_valid;
   logic [         31:0] oldest_stamp;
   logic [          1:0] oldest_epoch;
@@ -44,6 +45,7 @@ module nbk_buffer_tb;
       .m_rec_ready        (out_ready),
       .m_rec_data         (out_data),
       .m_rec_lost         (out_lost),
+      .m_rec_lost_delta   (out_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -64,15 +66,18 @@ module nbk_buffer_tb;
   bit                   held = 1'b0;
   logic [NBK_REC_W-1:0] held_data;
   logic [NBK_LOST_W-1:0] held_lost;
+  logic [NBK_TIME_W-1:0] held_delta;
   int                   reads_wanted = 0;
   int                   cycle = 0;
   int                   sent_cycle      [$];
   int                   sent_era        [$];
   int                   received_cycle  [$];
   logic [NBK_LOST_W-1:0] received_lost  [$];
+  logic [NBK_TIME_W-1:0] received_delta [$];
   logic [          1:0] phase_epoch = 2'd0;
   logic [         31:0] stamp = '0;
   int                   sync_sequence = 0;
+  bit                   sent_set        [logic [NBK_REC_W-1:0]];
 
   // Records
   function automatic logic [63:0] hit_record(logic [31:0] value, int channel, int sample);
@@ -131,6 +136,8 @@ module nbk_buffer_tb;
     longint      count;
     bit          other_epoch;
     bit          saturated;
+    bit          same_bits_later;
+    bit          channel_run_later;
   } run_t;
 
   function automatic logic [31:0] item_last(logic [63:0] data);
@@ -153,6 +160,8 @@ module nbk_buffer_tb;
     run.count       = item_count(data);
     run.other_epoch = 1'b0;
     run.saturated   = 1'b0;
+    run.same_bits_later   = 1'b0;
+    run.channel_run_later = 1'b0;
     return run;
   endfunction
 
@@ -162,8 +171,15 @@ module nbk_buffer_tb;
   // run saturates.
   function automatic bit join_run(ref run_t run, input logic [63:0] data, input int era);
     bit was_saturated = run.saturated;
-    if (era != run.era) run.other_epoch = 1'b1;
-    else if (int'(item_last(data) - run.last) > 0) run.last = item_last(data);
+    if (era != run.era) begin
+      if (!run.other_epoch) begin
+        run.same_bits_later   = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] == run.epoch;
+        run.channel_run_later = kind_of(data) == NBK_REC_RUN;
+      end
+      run.other_epoch = 1'b1;
+    end else if (int'(item_last(data) - run.last) > 0) begin
+      run.last = item_last(data);
+    end
     run.count += item_count(data);
     run.saturated = run.other_epoch || (run.last - run.first) > 32'(SPAN_MAX) ||
         run.count > longint'(COUNT_MAX);
@@ -185,7 +201,7 @@ module nbk_buffer_tb;
   endfunction
 
   // Buffer run made of sent[first_index .. end_index - 1]
-  function automatic logic [63:0] fold(int first_index, int end_index, output bit saturated);
+  function automatic run_t fold_run(int first_index, int end_index);
     run_t run;
     bit   open = 1'b0;
     for (int i = first_index; i < end_index; i++) begin
@@ -194,6 +210,11 @@ module nbk_buffer_tb;
       else void'(join_run(run, sent[i], sent_era[i]));
       open = 1'b1;
     end
+    return run;
+  endfunction
+
+  function automatic logic [63:0] fold(int first_index, int end_index, output bit saturated);
+    run_t run = fold_run(first_index, end_index);
     saturated = run.saturated;
     return run_written(run);
   endfunction
@@ -206,19 +227,23 @@ module nbk_buffer_tb;
     if (saturated_event === 1'b1) saturated_pulses++;
     if (!rst && out_valid !== 1'b0 && out_valid !== 1'b1) `NBK_ERROR("m_rec_valid unknown");
     if (out_valid === 1'b1 && $isunknown(out_lost)) `NBK_ERROR("m_rec_lost unknown");
+    if (out_valid === 1'b1 && $isunknown(out_delta)) `NBK_ERROR("m_rec_lost_delta unknown");
     if (held)
-      `NBK_CHECK(out_valid === 1'b1 && out_data === held_data && out_lost === held_lost,
+      `NBK_CHECK(out_valid === 1'b1 && out_data === held_data && out_lost === held_lost &&
+                 out_delta === held_delta,
                  "output record changed or withdrawn before it was taken");
     out_ready = (draining && ($urandom_range(99) < ready_percent)) || reads_wanted > 0;
     if (out_valid === 1'b1 && out_ready) begin
       received.push_back(out_data);
       received_lost.push_back(out_lost);
+      received_delta.push_back(out_delta);
       received_cycle.push_back(cycle);
       if (reads_wanted > 0) reads_wanted--;
     end
     held      = out_valid === 1'b1 && !out_ready;
     held_data = out_data;
     held_lost = out_lost;
+    held_delta = out_delta;
     in_valid  = 1'b0;
   endtask
 
@@ -227,6 +252,7 @@ module nbk_buffer_tb;
     in_valid = 1'b1;
     in_data  = data;
     sent.push_back(data);
+    sent_set[data] = 1'b1;
     sent_cycle.push_back(cycle);
     sent_era.push_back(sync_sequence);
   endtask
@@ -243,11 +269,11 @@ module nbk_buffer_tb;
   endtask
 
   // A sync marker carries the new epoch and the jump in its stamp field
-  task automatic send_sync(int delta);
+  task automatic send_sync(logic [31:0] delta);
     sync_sequence++;
     phase_epoch++;
-    send(marker_record(NBK_REC_SYNC_MARKER, 32'(delta), sync_sequence));
-    stamp += 32'(delta);
+    send(marker_record(NBK_REC_SYNC_MARKER, delta, sync_sequence));
+    stamp += delta;
   endtask
 
   // Time marker at the next multiple of 2^24, where the stamps go on
@@ -266,6 +292,8 @@ module nbk_buffer_tb;
     received.delete();
     received_cycle.delete();
     received_lost.delete();
+    received_delta.delete();
+    sent_set.delete();
     drop_pulses      = 0;
     saturated_pulses = 0;
     draining         = 1'b0;
@@ -452,20 +480,41 @@ module nbk_buffer_tb;
 
   // Places of dropped sync markers
 
+  typedef struct {
+    int                    index;
+    int                    count;
+    logic [NBK_TIME_W-1:0] sum;
+    bit                    sum_wrapped;
+  } place_t;
+
   int                    place_of          [$];
   int                    traced_drops;
   int                    traced_saturations;
+  int                    traced_discards;
+  int                    discards_moved;
+  int                    discards_merged;
+  int                    same_bits_joins;
+  int                    channel_run_joins;
   logic [NBK_LOST_W-1:0] lost_expected     [$];
+  logic [NBK_TIME_W-1:0] delta_expected    [$];
   int                    syncs_dropped;
-  int                    places_moved;
+  int                    counted_at_newest;
+  int                    counts_wrapped;
+  int                    sums_wrapped;
   logic [          63:0] traced_outputs    [$];
+
+  function automatic void note_run(run_t run);
+    traced_saturations += int'(run.saturated);
+    same_bits_joins += int'(run.same_bits_later);
+    channel_run_joins += int'(run.channel_run_later);
+  endfunction
 
   function automatic void close_run(string name, logic [63:0] written, int index, int first,
                                     int end_index, ref int waiting[$]);
-    bit saturated;
-    `NBK_CHECK_EQ(written, fold(first, end_index, saturated), $sformatf(
+    run_t run = fold_run(first, end_index);
+    `NBK_CHECK_EQ(written, run_written(run), $sformatf(
                   "%s: buffer run at output %0d", name, index));
-    traced_saturations += int'(saturated);
+    note_run(run);
     foreach (waiting[k]) place_of[waiting[k]] = index;
     waiting.delete();
   endfunction
@@ -491,6 +540,11 @@ module nbk_buffer_tb;
     place_of.delete();
     traced_drops       = 0;
     traced_saturations = 0;
+    traced_discards    = 0;
+    discards_moved     = 0;
+    discards_merged    = 0;
+    same_bits_joins    = 0;
+    channel_run_joins  = 0;
     foreach (sent[i]) begin
       logic [63:0] data = sent[i];
       logic [ 1:0] kind = kind_of(data);
@@ -518,13 +572,20 @@ module nbk_buffer_tb;
       end
 
       if (j < outputs.size() && !is_buffer_run(outputs[j]) && outputs[j] === data) begin
-        // A marker that takes the last entry discards the run and takes over its place
+        // A marker that takes the last entry discards the run, and the
+        // markers dropped at the run go back to the record before it
         if (open_first >= 0) begin
-          bit saturated;
           `NBK_CHECK(marker, $sformatf("%s: record %0d taken while a run was pending", name, i));
-          void'(fold(open_first, i, saturated));
-          traced_saturations += int'(saturated) + 1;
-          foreach (waiting[k]) place_of[waiting[k]] = j;
+          note_run(fold_run(open_first, i));
+          traced_saturations++;
+          traced_discards++;
+          if (waiting.size() > 0) begin
+            bit merged = 1'b0;
+            for (int k = 0; k < i; k++) if (place_of[k] == last_out) merged = 1'b1;
+            discards_moved++;
+            discards_merged += int'(merged);
+          end
+          foreach (waiting[k]) place_of[waiting[k]] = last_out;
           waiting.delete();
           open_first = -1;
         end
@@ -559,64 +620,79 @@ module nbk_buffer_tb;
     `NBK_CHECK_EQ(j, outputs.size(), $sformatf("%s: output records traced", name));
   endfunction
 
-  // The matcher takes output record `index`, and with it the count of the
-  // oldest place if that place is at this record
-  function automatic void take_place(int index, ref int target[$], ref int count[$]);
+  // The matcher takes output record `index`, and with it the count and the
+  // sum of the oldest place if that place is at this record
+  function automatic void take_place(int index, ref place_t places[$]);
     if (index >= lost_expected.size()) return;
-    if (target.size() > 0 && target[0] == index) begin
-      lost_expected[index] = NBK_LOST_W'((count[0] > LOST_MAX) ? LOST_MAX : count[0]);
-      void'(target.pop_front());
-      void'(count.pop_front());
+    if (places.size() > 0 && places[0].index == index) begin
+      lost_expected[index]  = NBK_LOST_W'(places[0].count);
+      delta_expected[index] = places[0].sum;
+      counts_wrapped += int'(places[0].count > LOST_MAX);
+      sums_wrapped += int'(places[0].sum_wrapped);
+      void'(places.pop_front());
     end
+  endfunction
+
+  function automatic void add_marker(ref place_t place, input logic [NBK_TIME_W-1:0] delta);
+    logic [NBK_TIME_W:0] total = {1'b0, place.sum} + {1'b0, delta};
+    place.count++;
+    place.sum = total[NBK_TIME_W-1:0];
+    if (total[NBK_TIME_W]) place.sum_wrapped = 1'b1;
   endfunction
 
   // A place is kept from the drop of its first sync marker until the matcher
   // takes its record
   function automatic void count_places(string name, int outputs);
-    int target[$];
-    int count [$];
-    int read = 0;
+    place_t places[$];
+    int     read = 0;
 
     lost_expected.delete();
-    repeat (outputs) lost_expected.push_back('0);
-    syncs_dropped = 0;
-    places_moved  = 0;
+    delta_expected.delete();
+    repeat (outputs) begin
+      lost_expected.push_back('0);
+      delta_expected.push_back('0);
+    end
+    syncs_dropped     = 0;
+    counted_at_newest = 0;
+    counts_wrapped    = 0;
+    sums_wrapped      = 0;
     foreach (sent[i]) begin
-      int own = place_of[i];
+      int                    own = place_of[i];
+      logic [NBK_TIME_W-1:0] delta = sent[i][NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
       if (own < 0) continue;
       syncs_dropped++;
       while (read < received.size() && received_cycle[read] <= sent_cycle[i]) begin
-        take_place(read, target, count);
+        take_place(read, places);
         read++;
       end
 
       `NBK_CHECK(own >= read, $sformatf(
                  "%s: sync marker %0d placed at output %0d, which was already read", name, i, own));
-      if (target.size() > 0)
-        `NBK_CHECK(own >= target[$], $sformatf(
+      if (places.size() > 0)
+        `NBK_CHECK(own >= places[$].index, $sformatf(
                    "%s: sync marker %0d placed ahead of the newest place", name, i));
 
-      if (target.size() > 0 && target[$] == own) begin
-        count[$]++;
-      end else if (target.size() < NBK_LOST_PLACES) begin
-        target.push_back(own);
-        count.push_back(1);
+      if (places.size() > 0 && places[$].index == own) begin
+        add_marker(places[$], delta);
+      end else if (places.size() < NBK_LOST_PLACES) begin
+        place_t place = '{index: own, count: 0, sum: '0, sum_wrapped: 1'b0};
+        add_marker(place, delta);
+        places.push_back(place);
       end else begin
         // Whether a place whose record has reached the output stage is still
         // kept is not settled, so we refuse to guess rather than pass
-        `NBK_CHECK(target[0] >= read + NBK_BUFFER_OUTPUT_STAGE + 2, $sformatf(
+        `NBK_CHECK(places[0].index >= read + NBK_BUFFER_OUTPUT_STAGE + 2, $sformatf(
                    "%s: sync marker %0d dropped at four places with one near the output", name, i));
-        target[$] = own;
-        count[$]++;
-        places_moved++;
+        add_marker(places[$], delta);
+        counted_at_newest++;
       end
     end
 
     while (read < received.size()) begin
-      take_place(read, target, count);
+      take_place(read, places);
       read++;
     end
-    `NBK_CHECK_EQ(target.size(), 0, $sformatf("%s: places never read out", name));
+    `NBK_CHECK_EQ(places.size(), 0, $sformatf("%s: places never read out", name));
   endfunction
 
   // Kind and expected count of every marker, buffer run and place record out
@@ -638,9 +714,18 @@ module nbk_buffer_tb;
     return text;
   endfunction
 
-  // m_rec_lost of every record taken against the places worked out from
-  // `outputs`, the model's records or, where the model cannot time the
-  // buffer, the records seen
+  // Δ sums of the records out that carry one, in order
+  function automatic string sum_pattern();
+    string text = "";
+    foreach (delta_expected[j])
+      if (delta_expected[j] != 0)
+        text = {text, (text == "") ? "" : " ", $sformatf("%08h", delta_expected[j])};
+    return text;
+  endfunction
+
+  // m_rec_lost and m_rec_lost_delta of every record taken against the places
+  // worked out from `outputs`, the model's records or, where the model cannot
+  // time the buffer, the records seen. A record at no place carries 0 in both.
   task automatic check_lost(string name, ref logic [63:0] outputs[$]);
     traced_outputs = outputs;
     trace(name, outputs);
@@ -649,15 +734,22 @@ module nbk_buffer_tb;
       if (j >= lost_expected.size()) break;
       `NBK_CHECK_EQ(received_lost[j], lost_expected[j], $sformatf(
                     "%s: m_rec_lost of output %0d", name, j));
+      `NBK_CHECK_EQ(received_delta[j], delta_expected[j], $sformatf(
+                    "%s: m_rec_lost_delta of output %0d", name, j));
     end
-    $display("%s: %0d sync markers dropped, %0d newest places moved, places %s", name,
-             syncs_dropped, places_moved, lost_pattern());
+    $display("%s: %0d sync markers dropped, %0d counted at the newest place, places %s, sums %s",
+             name, syncs_dropped, counted_at_newest, lost_pattern(), sum_pattern());
   endtask
 
   // Scenario reached what it is built for, in the model
   task automatic expect_pattern(string name, string pattern);
     `NBK_CHECK(lost_pattern() == pattern, $sformatf(
                "%s: model places %s, scenario built for %s", name, lost_pattern(), pattern));
+  endtask
+
+  task automatic expect_sums(string name, string pattern);
+    `NBK_CHECK(sum_pattern() == pattern, $sformatf(
+               "%s: model sums %s, scenario built for %s", name, sum_pattern(), pattern));
   endtask
 
   // Scenarios
@@ -912,16 +1004,17 @@ module nbk_buffer_tb;
     end
     drain();
     check_held_phase("lost_counts of 20 on a run");
-    expect_pattern("lost_counts of 20 on a run", "R0 S0 R0 S0 R15");
+    expect_pattern("lost_counts of 20 on a run", "R0 S0 R0 S0 R4");
 
     use_reserve($urandom);
     repeat (16) send_sync(sync_delta());
     drain();
     check_held_phase("lost_counts of 16 on a marker");
-    expect_pattern("lost_counts of 16 on a marker", "R0 S0 R0 S15");
+    expect_pattern("lost_counts of 16 on a marker", "R0 S0 R0 S0");
   endtask
 
-  // One read frees the entry that the next marker takes from the run
+  // One read frees the entry that the next marker takes from the run, and
+  // the sync marker dropped at the run goes back to the sync marker before it
   task automatic lost_discard();
     use_reserve($urandom);
     repeat (5) send_hit(1);
@@ -931,7 +1024,7 @@ module nbk_buffer_tb;
     send_sync(sync_delta());
     drain();
     check_held_phase("lost_discard by a time marker");
-    expect_pattern("lost_discard by a time marker", "R0 S0 R0 S0 T2");
+    expect_pattern("lost_discard by a time marker", "R0 S0 R0 S1 T1");
 
     use_reserve($urandom);
     repeat (5) send_hit(1);
@@ -941,11 +1034,13 @@ module nbk_buffer_tb;
     repeat (4) send_hit(1);
     drain();
     check_held_phase("lost_discard by a sync marker");
-    expect_pattern("lost_discard by a sync marker", "R0 S0 R0 S0 S1 R0");
+    expect_pattern("lost_discard by a sync marker", "R0 S0 R0 S1 S0 R0");
   endtask
 
   // Places after the last sync marker of the reserve, a time marker, a run
-  // that a time marker discards, a sync marker, a time marker and a run
+  // that a time marker discards (its place merges into the time marker's), a
+  // sync marker, a time marker and a run. The last two are counted at the
+  // sync marker because four places are kept by then.
   task automatic lost_places();
     use_reserve($urandom);
     send_sync(sync_delta());
@@ -972,8 +1067,8 @@ module nbk_buffer_tb;
     send_sync(sync_delta());
     drain();
     check_held_phase("lost_places");
-    expect_pattern("lost_places", "R0 S0 R0 S1 T1 T2 S0 T0 R3");
-    `NBK_CHECK_EQ(places_moved, 2, "lost_places: newest place moved in the model");
+    expect_pattern("lost_places", "R0 S0 R0 S1 T2 T1 S3 T0 R0");
+    `NBK_CHECK_EQ(counted_at_newest, 2, "lost_places: counted at the newest place in the model");
   endtask
 
   task automatic lost_time_markers();
@@ -988,13 +1083,262 @@ module nbk_buffer_tb;
     expect_pattern("lost_time_markers", "R0 S0 R0 S0 R0");
   endtask
 
+  // Four or eight dropped sync markers bring the epoch bits back to the run's
+  // own, and the first record that joins after them saturates the run
+  task automatic wrap_joiners();
+    logic [ 1:0] epoch;
+    logic [31:0] first;
+
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (3) send_hit(1);
+    repeat (4) send_sync(32'd1);
+    send_hit(1);
+    drain();
+    check_held_phase("wrap_joiners by a hit");
+    check_last_run("wrap_joiners by a hit", epoch, first, SPAN_MAX, 4);
+    expect_pattern("wrap_joiners by a hit", "R0 S0 R0 S0 R4");
+
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (3) send_hit(1);
+    repeat (4) send_sync(32'd1);
+    send_run(30, 5);
+    drain();
+    check_held_phase("wrap_joiners by a channel run");
+    check_last_run("wrap_joiners by a channel run", epoch, first, SPAN_MAX, 8);
+    expect_pattern("wrap_joiners by a channel run", "R0 S0 R0 S0 R4");
+
+    use_reserve($urandom);
+    epoch = phase_epoch;
+    first = stamp;
+    repeat (2) send_hit(1);
+    repeat (8) send_sync(32'd1);
+    send_run(10, 2);
+    repeat (3) send_hit(1);
+    drain();
+    check_held_phase("wrap_joiners after eight");
+    check_last_run("wrap_joiners after eight", epoch, first, SPAN_MAX, 7);
+    expect_pattern("wrap_joiners after eight", "R0 S0 R0 S0 R8");
+  endtask
+
+  // Sums at a run and at a sync marker, 0x800 + 0x1000 + 0xFFFFF000 wrapping
+  task automatic lost_sums();
+    logic [31:0] sum;
+
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(32'h800);
+    send_sync(32'h1000);
+    drain();
+    check_held_phase("lost_sums of two at a run");
+    expect_pattern("lost_sums of two at a run", "R0 S0 R0 S0 R2");
+    expect_sums("lost_sums of two at a run", $sformatf("%08h", 32'h800 + 32'h1000));
+
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(32'h800);
+    send_sync(32'h1000);
+    send_sync(32'hFFFF_F000);
+    repeat (2) send_hit(1);
+    drain();
+    sum = 32'h800 + 32'h1000 + 32'hFFFF_F000;
+    check_held_phase("lost_sums of three at a run");
+    expect_pattern("lost_sums of three at a run", "R0 S0 R0 S0 R3");
+    expect_sums("lost_sums of three at a run", $sformatf("%08h", sum));
+
+    use_reserve($urandom);
+    send_sync(32'h800);
+    send_sync(32'h1000);
+    repeat (4) send_hit(1);
+    send_sync(32'hFFFF_F000);
+    send_sync(32'h1234_5678);
+    repeat (2) send_hit(1);
+    drain();
+    sum = 32'hFFFF_F000 + 32'h1234_5678;
+    check_held_phase("lost_sums at a marker and a run");
+    expect_pattern("lost_sums at a marker and a run", "R0 S0 R0 S2 R2");
+    expect_sums("lost_sums at a marker and a run", $sformatf("%08h %08h", 32'h800 + 32'h1000, sum));
+  endtask
+
+  // Counts of 18, 33 and 16 at one place, modulo 16
+  task automatic lost_count_wrap();
+    use_reserve($urandom);
+    repeat (18) send_sync(32'h0100_0000);
+    repeat (3) send_hit(1);
+    drain();
+    check_held_phase("lost_count_wrap of 18 on a marker");
+    expect_pattern("lost_count_wrap of 18 on a marker", "R0 S0 R0 S2 R0");
+    expect_sums("lost_count_wrap of 18 on a marker", $sformatf("%08h", 32'(18 * 32'h0100_0000)));
+
+    use_reserve($urandom);
+    repeat (4) send_hit(1);
+    repeat (33) begin
+      send_sync(32'h0800_0000);
+      send_hit(1);
+    end
+    drain();
+    check_held_phase("lost_count_wrap of 33 on a run");
+    expect_pattern("lost_count_wrap of 33 on a run", "R0 S0 R0 S0 R1");
+    expect_sums("lost_count_wrap of 33 on a run", $sformatf("%08h", 32'(33 * 32'h0800_0000)));
+
+    use_reserve($urandom);
+    repeat (16) send_sync(32'h10);
+    drain();
+    check_held_phase("lost_count_wrap of 16 on a marker");
+    expect_pattern("lost_count_wrap of 16 on a marker", "R0 S0 R0 S0");
+    expect_sums("lost_count_wrap of 16 on a marker", $sformatf("%08h", 32'(16 * 32'h10)));
+  endtask
+
+  // Places at the sync marker of the reserve and at three time markers, then
+  // two more sync markers dropped, each counted at the newest place
+  task automatic lost_fifth_place();
+    logic [31:0] delta[6];
+    foreach (delta[k]) delta[k] = sync_delta();
+
+    use_reserve($urandom);
+    send_sync(delta[0]);
+    for (int k = 1; k < 5; k++) begin
+      read_records(1);
+      send_time_marker();
+      send_sync(delta[k]);
+    end
+    repeat (3) send_hit(1);
+    send_sync(delta[5]);
+    drain();
+    check_held_phase("lost_fifth_place after markers");
+    expect_pattern("lost_fifth_place after markers", "R0 S0 R0 S1 T1 T1 T3 T0 R0");
+    expect_sums("lost_fifth_place after markers", $sformatf(
+                "%08h %08h %08h %08h", delta[0], delta[1], delta[2],
+                delta[3] + delta[4] + delta[5]));
+    `NBK_CHECK_EQ(counted_at_newest, 2,
+                  "lost_fifth_place after markers: counted at the newest place");
+
+    // The newest place is a run written ahead of a time marker
+    foreach (delta[k]) delta[k] = sync_delta();
+    use_reserve($urandom);
+    send_sync(delta[0]);
+    for (int k = 1; k < 3; k++) begin
+      read_records(1);
+      send_time_marker();
+      send_sync(delta[k]);
+    end
+    repeat (3) send_hit(1);
+    send_sync(delta[3]);
+    send_hit(1);
+    read_records(2);
+    send_time_marker();
+    send_sync(delta[4]);
+    drain();
+    check_held_phase("lost_fifth_place after a run");
+    expect_pattern("lost_fifth_place after a run", "R0 S0 R0 S1 T1 T1 R2 T0");
+    expect_sums("lost_fifth_place after a run", $sformatf(
+                "%08h %08h %08h %08h", delta[0], delta[1], delta[2], delta[3] + delta[4]));
+    `NBK_CHECK_EQ(counted_at_newest, 1,
+                  "lost_fifth_place after a run: counted at the newest place");
+  endtask
+
+  // A discarded run takes its place back to the record written before it,
+  // and merges it into a place already there
+  task automatic lost_discard_place();
+    logic [31:0] delta[5];
+    foreach (delta[k]) delta[k] = sync_delta();
+
+    use_reserve($urandom);
+    repeat (5) send_hit(1);
+    send_sync(delta[0]);
+    repeat (2) send_hit(1);
+    read_records(1);
+    send_time_marker();
+    send_sync(delta[1]);
+    drain();
+    check_held_phase("lost_discard_place moved");
+    expect_pattern("lost_discard_place moved", "R0 S0 R0 S1 T1");
+    expect_sums("lost_discard_place moved", $sformatf("%08h %08h", delta[0], delta[1]));
+
+    use_reserve($urandom);
+    send_sync(delta[0]);
+    repeat (5) send_hit(1);
+    send_sync(delta[1]);
+    repeat (2) send_hit(1);
+    read_records(1);
+    send_time_marker();
+    send_sync(delta[2]);
+    drain();
+    check_held_phase("lost_discard_place merged");
+    expect_pattern("lost_discard_place merged", "R0 S0 R0 S2 T1");
+    expect_sums("lost_discard_place merged", $sformatf("%08h %08h", delta[0] + delta[1], delta[2]));
+
+    use_reserve($urandom);
+    send_sync(delta[0]);
+    repeat (5) send_hit(1);
+    send_sync(delta[1]);
+    read_records(1);
+    send_sync(delta[2]);
+    repeat (3) send_hit(1);
+    drain();
+    check_held_phase("lost_discard_place merged by a sync marker");
+    expect_pattern("lost_discard_place merged by a sync marker", "R0 S0 R0 S2 S0 R0");
+    expect_sums("lost_discard_place merged by a sync marker", $sformatf(
+                "%08h", delta[0] + delta[1]));
+
+    // The merge leaves three places, so the next sync marker takes a fourth
+    use_reserve($urandom);
+    send_sync(delta[0]);
+    for (int k = 1; k < 3; k++) begin
+      read_records(1);
+      send_time_marker();
+      send_sync(delta[k]);
+    end
+    repeat (3) send_hit(1);
+    send_sync(delta[3]);
+    read_records(1);
+    send_time_marker();
+    send_sync(delta[4]);
+    drain();
+    check_held_phase("lost_discard_place merged at four places");
+    expect_pattern("lost_discard_place merged at four places", "R0 S0 R0 S1 T1 T2 T1");
+    expect_sums("lost_discard_place merged at four places", $sformatf(
+                "%08h %08h %08h %08h", delta[0], delta[1], delta[2] + delta[3], delta[4]));
+    `NBK_CHECK_EQ(counted_at_newest, 0,
+                  "lost_discard_place merged at four places: counted at the newest place");
+  endtask
+
   // Random overflows under random back-pressure. The refill of the output
   // stage is not timed by the model, so the places are worked out from the
   // records that came out, whose runs are checked against the records sent.
-  int random_places_moved = 0;
   int random_syncs_dropped = 0;
+  int random_counted_at_newest = 0;
   int random_counts_above_one = 0;
   int random_counts_on_runs = 0;
+  int random_counts_wrapped = 0;
+  int random_sums_wrapped = 0;
+  int random_discards = 0;
+  int random_discards_moved = 0;
+  int random_discards_merged = 0;
+  int random_same_bits_joins = 0;
+  int random_channel_run_joins = 0;
+
+  task automatic check_random_round(string name);
+    check_lost(name, received);
+    `NBK_CHECK_EQ(drop_pulses, traced_drops, $sformatf("%s: BUFFER_DROP events", name));
+    `NBK_CHECK_EQ(saturated_pulses, traced_saturations, $sformatf("%s: RUN_SATURATED events", name));
+    random_syncs_dropped += syncs_dropped;
+    random_counted_at_newest += counted_at_newest;
+    random_counts_wrapped += counts_wrapped;
+    random_sums_wrapped += sums_wrapped;
+    random_discards += traced_discards;
+    random_discards_moved += discards_moved;
+    random_discards_merged += discards_merged;
+    random_same_bits_joins += same_bits_joins;
+    random_channel_run_joins += channel_run_joins;
+    foreach (lost_expected[j]) begin
+      if (lost_expected[j] > 1) random_counts_above_one++;
+      if (lost_expected[j] != 0 && is_buffer_run(received[j])) random_counts_on_runs++;
+    end
+  endtask
 
   task automatic lost_random_round(int round);
     string name = $sformatf("lost_random round %0d", round);
@@ -1022,27 +1366,113 @@ module nbk_buffer_tb;
     end
     ready_percent = 75;
     drain();
-
-    check_lost(name, received);
-    `NBK_CHECK_EQ(drop_pulses, traced_drops, $sformatf("%s: BUFFER_DROP events", name));
-    `NBK_CHECK_EQ(saturated_pulses, traced_saturations, $sformatf("%s: RUN_SATURATED events", name));
-    random_places_moved += places_moved;
-    random_syncs_dropped += syncs_dropped;
-    foreach (lost_expected[j]) begin
-      if (lost_expected[j] > 1) random_counts_above_one++;
-      if (lost_expected[j] != 0 && is_buffer_run(received[j])) random_counts_on_runs++;
-    end
+    check_random_round(name);
   endtask
 
   task automatic lost_random();
     for (int round = 0; round < 6; round++) lost_random_round(round);
     `NBK_CHECK(random_syncs_dropped > 0, "lost_random: no sync marker dropped");
-    `NBK_CHECK(random_places_moved > 0, "lost_random: newest place never moved");
+    `NBK_CHECK(random_counted_at_newest > 0, "lost_random: no marker counted at the newest place");
     `NBK_CHECK(random_counts_above_one > 0, "lost_random: no place with more than one marker");
     `NBK_CHECK(random_counts_on_runs > 0, "lost_random: no place on a buffer run");
-    $display("lost_random: %0d sync markers dropped, %0d moves, %0d counts above 1, %0d on runs",
-             random_syncs_dropped, random_places_moved, random_counts_above_one,
+    $display({"lost_random: %0d sync markers dropped, %0d counted at the newest place, ",
+              "%0d counts above 1, %0d on runs"},
+             random_syncs_dropped, random_counted_at_newest, random_counts_above_one,
              random_counts_on_runs);
+  endtask
+
+  // Jumps that make the sums at a place wrap: the pair 0x800 and 0x1000, a
+  // step back, any value, and short forward jumps
+  function automatic logic [31:0] mixed_delta();
+    case ($urandom_range(9))
+      0, 1:    return 32'h0000_0800;
+      2, 3:    return 32'h0000_1000;
+      4, 5:    return 32'hFFFF_F000;
+      6:       return $urandom;
+      default: return sync_delta();
+    endcase
+  endfunction
+
+  function automatic int sync_group();
+    int pick = $urandom_range(99);
+    if (pick < 55) return 1;
+    if (pick < 70) return $urandom_range(3, 2);
+    if (pick < 82) return 4;
+    if (pick < 90) return 8;
+    return $urandom_range(20, 16);
+  endfunction
+
+  // Stamps come back after a step back or a wrap, so a record already sent in
+  // the phase is drawn again, or left out where nothing can be drawn
+  task automatic send_fresh_hit(int samples, int step);
+    logic [63:0] data;
+    do data = hit_record(stamp, $urandom_range(NBK_NUM_CHANNELS - 1), 0);
+    while (sent_set.exists(data));
+    for (int s = 0; s < samples; s++) begin
+      data[NBK_REC_SAMPLE_HI:NBK_REC_SAMPLE_LO] = 2'(s);
+      send(data);
+    end
+    stamp += 32'(step);
+  endtask
+
+  task automatic send_fresh_run(int span, int count);
+    if (!sent_set.exists(run_record(stamp, span, count))) send_run(span, count, 3);
+    else stamp += 32'(span + 3);
+  endtask
+
+  task automatic send_fresh_time_marker();
+    logic [31:0] boundary = {stamp[31:NBK_MARKER_SHIFT], NBK_MARKER_SHIFT'(0)};
+    if (boundary != stamp) boundary += 32'(1 << NBK_MARKER_SHIFT);
+    if (!sent_set.exists(marker_record(NBK_REC_TIME_MARKER, boundary))) send_time_marker();
+    else stamp = boundary;
+    stamp++;
+  endtask
+
+  task automatic lost_mixed_round(int round);
+    string name = $sformatf("lost_mixed round %0d", round);
+    int    syncs = 0;
+    stamp = $urandom;
+    fill(1'b0);
+    draining      = 1'b1;
+    ready_percent = ($urandom_range(2) == 0) ? $urandom_range(60, 30) : $urandom_range(12, 2);
+
+    repeat (600) begin
+      int pick = $urandom_range(99);
+      if (pick < 10) begin
+        repeat (sync_group()) begin
+          if (syncs < 120) send_sync(mixed_delta());
+          syncs++;
+        end
+      end else if (pick < 30) begin
+        send_fresh_time_marker();
+      end else if (pick < 68) begin
+        send_fresh_hit($urandom_range(4, 1), $urandom_range(8, 1));
+      end else if (pick < 82) begin
+        send_fresh_run($urandom_range(200, 1), $urandom_range(20, 1));
+      end else begin
+        tick();
+      end
+    end
+    ready_percent = 75;
+    drain();
+    check_random_round(name);
+  endtask
+
+  task automatic lost_mixed();
+    for (int round = 0; round < 30; round++) lost_mixed_round(round);
+    `NBK_CHECK(random_counted_at_newest > 0, "lost_mixed: no marker counted at the newest place");
+    `NBK_CHECK(random_counts_wrapped > 0, "lost_mixed: no count past 15");
+    `NBK_CHECK(random_sums_wrapped > 0, "lost_mixed: no sum past 2^32");
+    `NBK_CHECK(random_discards_moved > 0, "lost_mixed: no discarded run with a place");
+    `NBK_CHECK(random_discards_merged > 0, "lost_mixed: no discarded run merged into a place");
+    `NBK_CHECK(random_same_bits_joins > 0, "lost_mixed: no run joined with its own epoch bits");
+    `NBK_CHECK(random_channel_run_joins > 0, "lost_mixed: no channel run joined after a sync drop");
+    $display({"lost_mixed: %0d sync markers dropped, %0d counted at the newest place, ",
+              "%0d counts and %0d sums wrapped, %0d discards (%0d with a place, %0d merged), ",
+              "%0d joins with the run's epoch bits, %0d channel runs joined after a sync drop"},
+             random_syncs_dropped, random_counted_at_newest, random_counts_wrapped,
+             random_sums_wrapped, random_discards, random_discards_moved, random_discards_merged,
+             random_same_bits_joins, random_channel_run_joins);
   endtask
 
   string test_name = "fold_run";
@@ -1077,6 +1507,12 @@ module nbk_buffer_tb;
       "lost_places": lost_places();
       "lost_time_markers": lost_time_markers();
       "lost_random": lost_random();
+      "wrap_joiners": wrap_joiners();
+      "lost_sums": lost_sums();
+      "lost_count_wrap": lost_count_wrap();
+      "lost_fifth_place": lost_fifth_place();
+      "lost_discard_place": lost_discard_place();
+      "lost_mixed": lost_mixed();
       default: `NBK_ERROR($sformatf("unknown test %s", test_name));
     endcase
 

@@ -58,3 +58,27 @@ TEST_buffer_lost_time_markers_ARGS := +seed=31 +test=lost_time_markers +timeout=
 TESTS += buffer_lost_random
 TEST_buffer_lost_random_BENCH := buffer_tb
 TEST_buffer_lost_random_ARGS := +seed=32 +test=lost_random +timeout=400000
+
+TESTS += buffer_wrap_joiners
+TEST_buffer_wrap_joiners_BENCH := buffer_tb
+TEST_buffer_wrap_joiners_ARGS := +seed=34 +test=wrap_joiners +timeout=200000
+
+TESTS += buffer_lost_sums
+TEST_buffer_lost_sums_BENCH := buffer_tb
+TEST_buffer_lost_sums_ARGS := +seed=35 +test=lost_sums +timeout=200000
+
+TESTS += buffer_lost_count_wrap
+TEST_buffer_lost_count_wrap_BENCH := buffer_tb
+TEST_buffer_lost_count_wrap_ARGS := +seed=36 +test=lost_count_wrap +timeout=200000
+
+TESTS += buffer_lost_fifth_place
+TEST_buffer_lost_fifth_place_BENCH := buffer_tb
+TEST_buffer_lost_fifth_place_ARGS := +seed=37 +test=lost_fifth_place +timeout=200000
+
+TESTS += buffer_lost_discard_place
+TEST_buffer_lost_discard_place_BENCH := buffer_tb
+TEST_buffer_lost_discard_place_ARGS := +seed=38 +test=lost_discard_place +timeout=200000
+
+TESTS += buffer_lost_mixed
+TEST_buffer_lost_mixed_BENCH := buffer_tb
+TEST_buffer_lost_mixed_ARGS := +seed=39 +test=lost_mixed +timeout=800000
