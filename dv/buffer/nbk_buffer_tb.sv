@@ -1375,9 +1375,9 @@ module nbk_buffer_tb;
     `NBK_CHECK(random_counted_at_newest > 0, "lost_random: no marker counted at the newest place");
     `NBK_CHECK(random_counts_above_one > 0, "lost_random: no place with more than one marker");
     `NBK_CHECK(random_counts_on_runs > 0, "lost_random: no place on a buffer run");
-    $display({"lost_random: %0d sync markers dropped, %0d counted at the newest place, ",
-              "%0d counts above 1, %0d on runs"},
-             random_syncs_dropped, random_counted_at_newest, random_counts_above_one,
+    $display("lost_random: %0d sync markers dropped, %0d counted at the newest place",
+             random_syncs_dropped, random_counted_at_newest);
+    $display("lost_random: %0d counts above 1, %0d on runs", random_counts_above_one,
              random_counts_on_runs);
   endtask
 
@@ -1459,7 +1459,7 @@ module nbk_buffer_tb;
   endtask
 
   task automatic lost_mixed();
-    for (int round = 0; round < 30; round++) lost_mixed_round(round);
+    for (int round = 0; round < 80; round++) lost_mixed_round(round);
     `NBK_CHECK(random_counted_at_newest > 0, "lost_mixed: no marker counted at the newest place");
     `NBK_CHECK(random_counts_wrapped > 0, "lost_mixed: no count past 15");
     `NBK_CHECK(random_sums_wrapped > 0, "lost_mixed: no sum past 2^32");
@@ -1467,11 +1467,13 @@ module nbk_buffer_tb;
     `NBK_CHECK(random_discards_merged > 0, "lost_mixed: no discarded run merged into a place");
     `NBK_CHECK(random_same_bits_joins > 0, "lost_mixed: no run joined with its own epoch bits");
     `NBK_CHECK(random_channel_run_joins > 0, "lost_mixed: no channel run joined after a sync drop");
-    $display({"lost_mixed: %0d sync markers dropped, %0d counted at the newest place, ",
-              "%0d counts and %0d sums wrapped, %0d discards (%0d with a place, %0d merged), ",
-              "%0d joins with the run's epoch bits, %0d channel runs joined after a sync drop"},
-             random_syncs_dropped, random_counted_at_newest, random_counts_wrapped,
-             random_sums_wrapped, random_discards, random_discards_moved, random_discards_merged,
+    $display("lost_mixed: %0d sync markers dropped, %0d counted at the newest place",
+             random_syncs_dropped, random_counted_at_newest);
+    $display("lost_mixed: %0d counts and %0d sums wrapped", random_counts_wrapped,
+             random_sums_wrapped);
+    $display("lost_mixed: %0d discarded runs, %0d with a place, %0d of them merged",
+             random_discards, random_discards_moved, random_discards_merged);
+    $display("lost_mixed: %0d runs joined with their own epoch bits, %0d by a channel run",
              random_same_bits_joins, random_channel_run_joins);
   endtask
 

@@ -29,7 +29,6 @@ TEST_buffer_marker_keeps_run_ARGS := +seed=25 +test=marker_keeps_run +timeout=20
 TESTS += buffer_epoch_wrap
 TEST_buffer_epoch_wrap_BENCH := buffer_tb
 TEST_buffer_epoch_wrap_ARGS := +seed=33 +test=epoch_wrap +timeout=200000
-TEST_buffer_epoch_wrap_XFAIL := a run pending over four syncs keeps its span when it takes a record whose epoch bits equal its own
 
 TESTS += buffer_lost_run
 TEST_buffer_lost_run_BENCH := buffer_tb
@@ -81,4 +80,4 @@ TEST_buffer_lost_discard_place_ARGS := +seed=38 +test=lost_discard_place +timeou
 
 TESTS += buffer_lost_mixed
 TEST_buffer_lost_mixed_BENCH := buffer_tb
-TEST_buffer_lost_mixed_ARGS := +seed=39 +test=lost_mixed +timeout=800000
+TEST_buffer_lost_mixed_ARGS := +seed=39 +test=lost_mixed +timeout=1200000
