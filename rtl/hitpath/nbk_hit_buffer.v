@@ -455,9 +455,9 @@ module nbk_hit_buffer (
   wire oldest_valid_next = m_rec_valid ? (out_stamped || floor_valid_reg) :
       held_inside ? floor_valid_reg : (run_pending_reg || in_stamped || s_rec_stamped);
 
-  reg                   oldest_valid_reg;
-  reg                   drop_event_reg;
-  reg                   saturated_event_reg;
+  reg oldest_valid_reg;
+  reg drop_event_reg;
+  reg saturated_event_reg;
 
   always @(posedge clk) begin
     if (rst) begin

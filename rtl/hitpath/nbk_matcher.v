@@ -748,12 +748,12 @@ module nbk_matcher (
     end else begin
       sample_bound_reg  <= bound_reg;
       sample_buffer_reg <= {oldest_valid, read_floor_reg};
-      sample_water_reg <= {1'b1, low_water + shift_table[water_distance]};
-      sample_own_reg   <= {own_valid, own_time};
+      sample_water_reg  <= {1'b1, low_water + shift_table[water_distance]};
+      sample_own_reg    <= {own_valid, own_time};
 
-      pair_head_reg    <= pick_head;
-      pair_tail_reg    <= {pick_tail_valid, pick_tail};
-      decided_reg      <= pick_final;
+      pair_head_reg     <= pick_head;
+      pair_tail_reg     <= {pick_tail_valid, pick_tail};
+      decided_reg       <= pick_final;
     end
   end
 
