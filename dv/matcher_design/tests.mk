@@ -40,4 +40,3 @@ TEST_matcher_design_lost_sum_ARGS := +seed=7 +test=lost_sum +timeout=200000
 TESTS += matcher_design_startup_held
 TEST_matcher_design_startup_held_BENCH := matcher_design_tb
 TEST_matcher_design_startup_held_ARGS := +seed=8 +test=startup_held +timeout=200000
-TEST_matcher_design_startup_held_XFAIL := the decided time runs ahead of a hit read after thirteen syncs behind an output held since reset
