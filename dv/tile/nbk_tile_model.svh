@@ -697,7 +697,6 @@ class nbk_tile_model;
     longint last_when;
     int count;
     bit buffer_run;        // drop run of the hit buffer
-    bit stale;             // decided as matching no trigger at a fourth sync
     int marker;            // index of a time or sync marker in the hit buffer, else -1
     longint place;         // merge order in the hit buffer
     bit fine;              // stamped with fine time
@@ -742,7 +741,6 @@ class nbk_tile_model;
     h.last_when = when;
     h.count = 0;
     h.buffer_run = 0;
-    h.stale = 0;
     h.marker = -1;
     h.place = 0;
     h.fine = fine_at(k, when, known);
@@ -1392,7 +1390,7 @@ class nbk_tile_model;
   endfunction
 
   // -------------------------------------------------------------------
-  // Hit buffer and stale epochs
+  // Hit buffer
   // -------------------------------------------------------------------
 
   // A record taken by the hit buffer, with the cycles between which it can
@@ -1532,10 +1530,37 @@ class nbk_tile_model;
     end
   endfunction
 
+  // Places of dropped sync markers, each kept as the index in `held` of the
+  // record at the place, newest last. A place is let go once the matcher has
+  // read its record, and we take the latest cycle it may do so.
+  //
+  // The buffer keeps four places. A sync marker dropped at a fifth is counted
+  // at the newest place, ahead of records that came before it, and those
+  // records are then decided as stale. The model does not predict that case,
+  // so it stops there.
+  function void keep_sync_place(int k, longint when, int place, longint lo, ref buffered_t held [$],
+                                ref int places [$]);
+    int live [$];
+    foreach (places[i])
+      if (places[i] >= held.size() || held[places[i]].decide_hi >= lo) live.push_back(places[i]);
+    places = live;
+    if (places.size() > 0 && places[$] == place) return;
+    if (places.size() >= 4)
+      fail($sformatf("model: chip %0d sync marker of cycle %0d dropped at a fifth place while four may be kept, not modelled",
+                     k, when));
+    places.push_back(place);
+  endfunction
+
+  // A discarded run takes its place back to the last record written before it
+  function void discard_sync_place(ref buffered_t held [$], ref int places [$]);
+    if (places.size() == 0 || places[$] != held.size()) return;
+    places[$] = held.size() - 1;
+    if (places.size() > 1 && places[$-1] == places[$]) places.pop_back();
+  endfunction
+
   // Records of chip k through the hit buffer in merge order: full-buffer drops
-  // folded into buffer runs, markers where the test checks the buffer, then
-  // the records a fourth sync makes stale. Markers the buffer drops are taken
-  // out of `markers`.
+  // folded into buffer runs and markers where the test checks the buffer.
+  // Markers the buffer drops are taken out of `markers`.
   function void buffer_stage(int k, int readout, ref trig_state_t ts [$], ref hit_t hits [$],
                              ref record_t markers [$]);
     int horizon = int'(regs[k][NBK_REG_HORIZON][15:0]);
@@ -1549,6 +1574,7 @@ class nbk_tile_model;
     longint run_lo = 0;
     longint run_hi = 0;
     bit dropped [int];
+    int sync_places [$];
     foreach (sync_dropped[k][e]) sync_dropped[k][e] = 0;
 
     order = hits;
@@ -1568,7 +1594,6 @@ class nbk_tile_model;
         h.last_when = markers[m].when;
         h.count = 0;
         h.buffer_run = 0;
-        h.stale = 0;
         h.marker = m;
         marker_arrival(k, markers[m], horizon, h.written, h.written_max, h.place);
         order.push_back(h);
@@ -1616,6 +1641,7 @@ class nbk_tile_model;
         end else if (run_open && free_min == 1 && free_max == 1) begin
           run_open = 0;
           count_error(k, NBK_ERR_RUN_SATURATED, 63);
+          discard_sync_place(held, sync_places);
         end else if (run_open && free_max > 0) begin
           fail($sformatf("model: chip %0d buffer state at the marker of cycle %0d not decidable (%0d to %0d entries free)",
                          k, h.when, free_min, free_max));
@@ -1625,8 +1651,11 @@ class nbk_tile_model;
           buffer_add(k, readout, h, lo, hi, ts, held);
         end else if (free_max <= 0) begin
           dropped[h.marker] = 1;
-          if (markers[h.marker].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SYNC_MARKER)
+          if (markers[h.marker].bits[NBK_PKT_SUB_HI:NBK_PKT_SUB_LO] == NBK_SUB_SYNC_MARKER) begin
             sync_dropped[k][markers[h.marker].bits[NBK_SMK_EPOCH_HI:NBK_SMK_EPOCH_LO]] = 1;
+            keep_sync_place(k, h.when, run_open ? held.size() : held.size() - 1, lo, held,
+                            sync_places);
+          end
           buf_drops[k]++;
           count_error(k, NBK_ERR_BUFFER_DROP, 0);
         end else begin
@@ -1695,26 +1724,6 @@ class nbk_tile_model;
     end
     if (run_open) buffer_add(k, readout, run, run_lo, run_hi, ts, held);
 
-    // At a fourth sync with three sync markers unread, the undecided records
-    // of the oldest epoch, drop runs included, are decided as matching no trigger
-    if (readout != NBK_READOUT_STREAM && first_sync[k] >= 0)
-      for (int i = window_first_sync; i < syncs.size(); i++)
-        foreach (held[j]) begin
-          automatic bit known;
-          automatic int s = sync_at(k, held[j].hit.when, known);
-          if (held[j].hit.marker >= 0) continue;
-          if (s != i - 4 || s < first_sync[k] || held[j].hit.stale) continue;
-          if (held[j].decide_hi < syncs[i].commit) continue;
-          if (held[j].decide_lo <= syncs[i].commit + sync_guard)
-            fail($sformatf("model: chip %0d record at cycle %0d may be decided before or after the sync at cycle %0d",
-                           k, held[j].hit.when, syncs[i].commit));
-          else begin
-            held[j].hit.stale = 1;
-            stale_records[k] += held[j].entries;
-            count_error(k, NBK_ERR_STALE_EPOCH, 0, held[j].entries);
-          end
-        end
-
     hits.delete();
     foreach (held[j]) if (held[j].hit.marker < 0) hits.push_back(held[j].hit);
     if (dropped.size() > 0) begin
@@ -1773,9 +1782,9 @@ class nbk_tile_model;
       automatic int match_count = 0;
       automatic int start_id = -1;
       if (hits[i].run) begin
-        // Counted by every accepted trigger whose window overlaps the run, unless stale
+        // Counted by every accepted trigger whose window overlaps the run
         foreach (ts[j])
-          if (ts[j].accepted && !hits[i].stale && hits[i].last_when >= ts[j].moment - pre &&
+          if (ts[j].accepted && hits[i].last_when >= ts[j].moment - pre &&
               hits[i].when <= ts[j].moment + post)
             ts[j].drops += hits[i].count;
         if (readout != NBK_READOUT_TRIGGERED) begin
@@ -1797,9 +1806,9 @@ class nbk_tile_model;
       end
       // Lowest matching ID counted mod 128 from the oldest trigger still live for the hit
       foreach (ts[j]) begin
-        if (ts[j].accepted && !hits[i].stale && start_id < 0 && hits[i].when <= ts[j].moment + post)
+        if (ts[j].accepted && start_id < 0 && hits[i].when <= ts[j].moment + post)
           start_id = int'(ts[j].id);
-        if (ts[j].accepted && !hits[i].stale && hits[i].when >= ts[j].moment - pre &&
+        if (ts[j].accepted && hits[i].when >= ts[j].moment - pre &&
             hits[i].when <= ts[j].moment + post) begin
           match_count++;
           if (match < 0 || (int'(ts[j].id) - start_id + 128) % 128 <

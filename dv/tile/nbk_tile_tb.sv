@@ -1061,6 +1061,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_errors.svh"
   `include "nbk_tile_lost.svh"
   `include "nbk_tile_stale.svh"
+  `include "nbk_tile_burst.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1153,6 +1154,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_errors_")) run_errors_test(test_name);
         else if (has_prefix(test_name, "tile_lost_")) run_lost_test(test_name);
         else if (has_prefix(test_name, "tile_stale_")) run_stale_test(test_name);
+        else if (has_prefix(test_name, "tile_burst_")) run_burst_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();

@@ -22,6 +22,7 @@
 +incdir+dv/tile_errors
 +incdir+dv/tile_lost
 +incdir+dv/tile_stale
++incdir+dv/tile_burst
 dv/tile/nbk_tile_pkg.sv
 dv/tile/nbk_link_line.sv
 dv/tile/nbk_ctl_bfm.sv
