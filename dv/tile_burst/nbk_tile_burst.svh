@@ -94,8 +94,9 @@ task automatic burst_syncs(longint from, int first, int spacing, int count, stri
   end
 endtask
 
-// The link takes at least NBK_CLOCKS_PER_PACKET cycles a packet, so when the
-// last sync commits at least BURST_WAITING hits of the burst are still in the chip
+// Every tagged hit takes NBK_CLOCKS_PER_PACKET cycles or more on the link, so
+// a last sync that commits before the bound finds BURST_WAITING or more hits
+// of the burst still in the chip
 localparam int BURST_WAITING = 100;
 
 function automatic void burst_aim(longint base, int count, longint commit, string what);
