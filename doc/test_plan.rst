@@ -125,17 +125,29 @@ whether a point was reached and by which tests.
        ``tile_overflow_saturate``
    * - sync markers dropped by the full hit buffer: a place after a pending
        run or after the last record written, several markers at one place,
-       two and five places, a count that saturates, and markers that pass
-       the matcher together or end the count of syncs beyond three
+       two places, a fifth place counted at the newest, a count that wraps,
+       a discarded run whose place moves back or merges, a run crossed by a
+       dropped sync marker, and markers that pass the matcher together
      - ``c_lost_place_at_run``, ``c_lost_place_after_record``,
        ``c_lost_place_shared``, ``c_lost_places_two``,
-       ``c_lost_place_moved``, ``c_lost_count_saturated``,
-       ``c_lost_place_read``, ``c_markers_passed_together``,
-       ``c_markers_passed_clear_skip``
+       ``c_lost_place_bumped``, ``c_lost_count_wrapped``,
+       ``c_lost_place_discard_moved``, ``c_lost_place_discard_merged``,
+       ``c_lost_place_read``, ``c_run_crossed_fold``,
+       ``c_markers_passed_together``
      - ``tile_lost_summaries``, ``tile_lost_marker_pair``,
        ``tile_lost_discard``, ``tile_stale_six_syncs``,
-       ``tile_stale_two_places``, the ``buffer_lost_*`` and
-       ``matcher_lost_*`` tests
+       ``tile_stale_two_places``, ``tile_cross_four_syncs``, the
+       ``buffer_lost_*``, ``buffer_design_*`` and ``matcher_lost_*`` tests
+   * - the matcher's running sum of sync jumps: a load with more than three
+       syncs pending, a jump sum of dropped markers taken off, a record
+       decided stale by its epoch, and the decided time taken from the read
+       floor, also before any record has left stage 1
+     - ``c_sync_load_many_pending``, ``c_lost_delta_passed``,
+       ``c_stale_by_epoch``, ``c_decided_from_read_floor``,
+       ``c_decided_from_reset_floor``
+     - ``tile_burst_syncs``, ``matcher_design_sync_held``,
+       ``matcher_design_lost_sum``, ``matcher_design_startup_held``, the
+       ``matcher_burst_*`` and ``matcher_stale`` tests
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,
