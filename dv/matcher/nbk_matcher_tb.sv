@@ -31,6 +31,7 @@ module nbk_matcher_tb;
   logic                  rec_ready;
   logic [          63:0] rec_data = '0;
   logic [NBK_LOST_W-1:0] rec_lost = '0;
+  logic [          31:0] rec_lost_delta = '0;
   logic                  oldest_valid = 1'b0;
   logic [          31:0] oldest_stamp = '0;
   logic [           1:0] oldest_epoch = '0;
@@ -63,6 +64,7 @@ module nbk_matcher_tb;
       .s_rec_ready        (rec_ready),
       .s_rec_data         (rec_data),
       .s_rec_lost         (rec_lost),
+      .s_rec_lost_delta   (rec_lost_delta),
       .oldest_valid       (oldest_valid),
       .oldest_stamp       (oldest_stamp),
       .oldest_epoch       (oldest_epoch),
@@ -85,7 +87,10 @@ module nbk_matcher_tb;
 
   // Stream records, in buffer order
   // A sync marker's place is its load time, every other record's its stamp.
-  // lost counts the sync markers dropped right after the record.
+  // lost and lost_delta are the count and the jump sum of the sync markers
+  // dropped right after the record. passed and marker_epoch are the jump sum
+  // and the epoch of the markers the matcher has counted when it reads the
+  // record, predicted until then.
   typedef struct {
     logic [63:0] data;
     int epoch;
@@ -93,6 +98,9 @@ module nbk_matcher_tb;
     bit emitted;
     logic [31:0] place;
     int lost;
+    logic [31:0] lost_delta;
+    logic [31:0] passed;
+    logic [1:0] marker_epoch;
     bit stale;
     longint read_cycle;
   } record_t;
@@ -108,6 +116,7 @@ module nbk_matcher_tb;
   typedef struct {
     int id;
     int epoch;
+    logic [31:0] loaded;
     logic [31:0] time_value;
     longint present_cycle;
     bit summarized;
@@ -141,7 +150,10 @@ module nbk_matcher_tb;
   int unsigned        seed;
   longint             cycle = 0;
   int                 epoch_count = 0;
-  logic        [31:0] delta_of                    [int];
+  // Jumps of every sync loaded, and of the markers the matcher has counted
+  logic        [31:0] loaded_total = '0;
+  logic        [31:0] read_passed = '0;
+  logic        [ 1:0] read_epoch = '0;
   int                 sync_sequence = 0;
   int                 last_id = -1;
   longint             last_planned = -1000;
@@ -184,6 +196,13 @@ module nbk_matcher_tb;
 
   // Cycles between the loads of a sync group in lost_random
   int                 sync_gap = 4;
+  // With a period, the output takes an event only in every period-th cycle
+  int                 ready_period = 0;
+  // With a period, the output is also held for hold_length cycles of every period
+  int                 hold_period = 0;
+  int                 hold_length = 0;
+  // Share of jumps in lost_random drawn from the whole 32-bit range
+  int                 wide_jump_percent = 0;
 
   // Observed totals
   int pulse_accepted = 0, pulse_late = 0, pulse_busy = 0, pulse_missed = 0, pulse_stale = 0;
@@ -194,6 +213,7 @@ module nbk_matcher_tb;
   int            resolve_age = 0;
   logic   [31:0] resolve_time;
   int            resolve_epoch = 0;
+  logic   [31:0] resolve_loaded;
   int            resolve_state = 0;
   int            sync_markers_emitted = 0;
   int            straddled_runs = 0;
@@ -213,6 +233,13 @@ module nbk_matcher_tb;
   int model_stale = 0, lost_made = 0, lost_refused = 0, due_summaries = 0;
   int marker_carriers = 0, next_carriers = 0, multi_carriers = 0;
   int                    last_carrier = -1;
+  int                    place_ahead = -1;
+  int                    read_markers = 0;
+  int                    most_syncs_waiting = 0;
+  int                    wrapped_sums = 0;
+  int                    stale_read = 0;
+  int                    stale_unread = 0;
+  logic           [31:0] water_abs = '0;
   bit                    rec_taken = 1'b0;
   int                    stale_of_epoch  [int];
   int                    fine_by_q       [4] = '{0, 0, 0, 0};
@@ -236,35 +263,41 @@ module nbk_matcher_tb;
     return int'(a - b);
   endfunction
 
-  // Move a time value from the base of one epoch to a later one
-  function automatic logic [31:0] to_base(logic [31:0] value, int from_epoch, int to_epoch);
-    for (int k = from_epoch + 1; k <= to_epoch; k++) value = value + delta_of[k];
-    return value;
-  endfunction
-
   function automatic logic [31:0] run_last(int index);
     return stamp_of(index) + 32'(records[index].data[NBK_REC_SPAN_HI:NBK_REC_SPAN_LO]);
   endfunction
 
-  // Window of trigger k against a time in the base of epoch e
-  function automatic bit in_window(int k, logic [31:0] value, int e);
-    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
-    logic [31:0] v = to_base(value, e, common);
-    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
-    return signed_diff(v, t - 32'(pre)) >= 0 && signed_diff(t + 32'(post), v) >= 0;
+  // Time values in the current base. A record is moved by the jumps loaded
+  // less those of the markers counted before the matcher reads it.
+  function automatic logic [31:0] record_time(int index, logic [31:0] value);
+    return value - records[index].passed + loaded_total;
   endfunction
 
-  function automatic bit ends_after(int k, logic [31:0] value, int e);
-    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
-    logic [31:0] v = to_base(value, e, common);
-    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
-    return signed_diff(t + 32'(post), v) >= 0 && signed_diff(v, t) < (1 << 30);
+  function automatic logic [31:0] trigger_time(int k);
+    return accepted[k].time_value - accepted[k].loaded + loaded_total;
+  endfunction
+
+  // A sync marker's place lies in the base of its own epoch
+  function automatic logic [31:0] place_time(int index);
+    logic [31:0] value = record_time(index, records[index].place);
+    if (kind_of(index) == NBK_REC_SYNC_MARKER) value = value - stamp_of(index);
+    return value;
+  endfunction
+
+  // Window of trigger k against a time in the current base
+  function automatic bit in_window(int k, logic [31:0] value);
+    logic [31:0] t = trigger_time(k);
+    return signed_diff(value, t - 32'(pre)) >= 0 && signed_diff(t + 32'(post), value) >= 0;
+  endfunction
+
+  function automatic bit ends_after(int k, logic [31:0] value);
+    logic [31:0] t = trigger_time(k);
+    return signed_diff(t + 32'(post), value) >= 0 && signed_diff(value, t) < (1 << 30);
   endfunction
 
   // Lowest matching ID counted mod 128 from the oldest live trigger
   function automatic int tag_of(int index, output bit multi);
-    logic [31:0] stamp = stamp_of(index);
-    int          e = records[index].epoch;
+    logic [31:0] stamp = record_time(index, stamp_of(index));
     int          start_id = -1;
     int          best = -1;
     int          best_rank = 999;
@@ -273,10 +306,10 @@ module nbk_matcher_tb;
     multi = 1'b0;
     if (readout == NBK_READOUT_STREAM) return -1;
     for (int k = first; k < accepted.size(); k++) begin
-      if (start_id < 0 && ends_after(k, stamp, e)) start_id = accepted[k].id;
+      if (start_id < 0 && ends_after(k, stamp)) start_id = accepted[k].id;
     end
     for (int k = first; k < accepted.size(); k++) begin
-      if (in_window(k, stamp, e)) begin
+      if (in_window(k, stamp)) begin
         int rank = (accepted[k].id - start_id + 128) % 128;
         match_count++;
         if (rank < best_rank) begin
@@ -288,9 +321,8 @@ module nbk_matcher_tb;
     multi       = match_count > 1;
     ring_turned = 1'b0;
     for (int k = first; k < accepted.size(); k++)
-    if (best >= 0 && in_window(
-            k, stamp, e
-        ) && accepted[k].id % NBK_TRIG_SLOTS < accepted[best].id % NBK_TRIG_SLOTS)
+    if (best >= 0 && in_window(k, stamp) &&
+        accepted[k].id % NBK_TRIG_SLOTS < accepted[best].id % NBK_TRIG_SLOTS)
       ring_turned = 1'b1;
     return best;
   endfunction
@@ -299,17 +331,16 @@ module nbk_matcher_tb;
   // differs from the ID order once live IDs spread over more than eight.
   // Only counted, to show that a test reaches such hits.
   function automatic int slot_order_tag(int index);
-    logic [31:0] stamp = stamp_of(index);
-    int          e = records[index].epoch;
+    logic [31:0] stamp = record_time(index, stamp_of(index));
     int          start_slot = -1;
     int          best = -1;
     int          best_rank = 99;
     int          first = accepted.size() > 32 ? accepted.size() - 32 : 0;
     for (int k = first; k < accepted.size(); k++) begin
-      if (start_slot < 0 && ends_after(k, stamp, e)) start_slot = accepted[k].id % NBK_TRIG_SLOTS;
+      if (start_slot < 0 && ends_after(k, stamp)) start_slot = accepted[k].id % NBK_TRIG_SLOTS;
     end
     for (int k = first; k < accepted.size(); k++) begin
-      if (in_window(k, stamp, e)) begin
+      if (in_window(k, stamp)) begin
         int rank = (accepted[k].id - start_slot + 128) % NBK_TRIG_SLOTS;
         if (rank < best_rank) begin
           best_rank = rank;
@@ -324,7 +355,7 @@ module nbk_matcher_tb;
   function automatic int acceptance_order_tag(int index);
     int first = accepted.size() > 32 ? accepted.size() - 32 : 0;
     for (int k = first; k < accepted.size(); k++)
-    if (in_window(k, stamp_of(index), records[index].epoch)) return k;
+    if (in_window(k, record_time(index, stamp_of(index)))) return k;
     return -1;
   endfunction
 
@@ -332,7 +363,7 @@ module nbk_matcher_tb;
   function automatic bit lower_id_matches(int index, int tag);
     int first = accepted.size() > 32 ? accepted.size() - 32 : 0;
     for (int k = first; k < accepted.size(); k++)
-    if (in_window(k, stamp_of(index), records[index].epoch) && accepted[k].id < accepted[tag].id)
+    if (in_window(k, record_time(index, stamp_of(index))) && accepted[k].id < accepted[tag].id)
       return 1'b1;
     return 1'b0;
   endfunction
@@ -351,11 +382,9 @@ module nbk_matcher_tb;
   endfunction
 
   function automatic bit run_overlaps(int k, int index);
-    int          e = records[index].epoch;
-    int          common = (e > accepted[k].epoch) ? e : accepted[k].epoch;
-    logic [31:0] first = to_base(stamp_of(index), e, common);
-    logic [31:0] last = to_base(run_last(index), e, common);
-    logic [31:0] t = to_base(accepted[k].time_value, accepted[k].epoch, common);
+    logic [31:0] first = record_time(index, stamp_of(index));
+    logic [31:0] last = record_time(index, run_last(index));
+    logic [31:0] t = trigger_time(k);
     return signed_diff(last, t - 32'(pre)) >= 0 && signed_diff(t + 32'(post), first) >= 0;
   endfunction
 
@@ -407,10 +436,61 @@ module nbk_matcher_tb;
     return 1'b1;
   endfunction
 
-  // Decided time bound: the record's stamp must be older than now - L - PRE - G
-  function automatic bit decidable(logic [31:0] value, int e);
+  // Decided time bound: a time of the current base must be older than now - L - PRE - G
+  function automatic bit decidable(logic [31:0] value);
     logic [31:0] bound = now - 32'(latency) - 32'(pre) - 32'(NBK_G_CYCLES);
-    return signed_diff(bound, to_base(value, e, epoch_count)) > 0;
+    return signed_diff(bound, value) > 0;
+  endfunction
+
+  // What the matcher has counted once it has read a record
+  function automatic void pass_record(int index, inout logic [31:0] passed,
+                                      inout logic [1:0] marker);
+    if (kind_of(index) == NBK_REC_SYNC_MARKER) begin
+      passed = passed + stamp_of(index);
+      marker = records[index].data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
+    end
+    passed = passed + records[index].lost_delta;
+    marker = marker + 2'(records[index].lost);
+  endfunction
+
+  function automatic void predict_one(int index, inout logic [31:0] passed,
+                                      inout logic [1:0] marker);
+    records[index].passed       = passed;
+    records[index].marker_epoch = marker;
+    pass_record(index, passed, marker);
+  endfunction
+
+  // Counts for every record not yet read, after a place has changed
+  function automatic void predict_stream();
+    logic [31:0] passed = read_passed;
+    logic [ 1:0] marker = read_epoch;
+    foreach (buffered[i]) predict_one(buffered[i], passed, marker);
+    foreach (pending[i]) predict_one(pending[i], passed, marker);
+    stale_unread = 0;
+    foreach (buffered[i]) if (stale_ahead(buffered[i])) stale_unread++;
+    foreach (pending[i]) if (stale_ahead(pending[i])) stale_unread++;
+  endfunction
+
+  function automatic void stream_end(output logic [31:0] passed, output logic [1:0] marker);
+    int last = pending.size() > 0 ? pending[$] : buffered.size() > 0 ? buffered[$] : -1;
+    passed = read_passed;
+    marker = read_epoch;
+    if (last < 0) return;
+    passed = records[last].passed;
+    marker = records[last].marker_epoch;
+    pass_record(last, passed, marker);
+  endfunction
+
+  // The oldest record the buffer offers the matcher, as oldest_stamp does
+  function automatic int buffer_head();
+    foreach (buffered[i]) if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER) return buffered[i];
+    return -1;
+  endfunction
+
+  // A hit or run read after a marker of another epoch
+  function automatic bit stale_ahead(int index);
+    return counted_record(index) &&
+        records[index].data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO] != records[index].marker_epoch;
   endfunction
 
   // Stream building
@@ -422,12 +502,15 @@ module nbk_matcher_tb;
     item.emitted       = 1'b0;
     item.place         = data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO];
     item.lost          = 0;
+    item.lost_delta    = '0;
     item.stale         = 1'b0;
     item.read_cycle    = -1;
+    stream_end(item.passed, item.marker_epoch);
     if (pending.size() > 0 && records[pending[$]].release_cycle > release_cycle)
       item.release_cycle = records[pending[$]].release_cycle;
     records.push_back(item);
     pending.push_back(records.size() - 1);
+    if (stale_ahead(records.size() - 1)) stale_unread++;
   endfunction
 
   function automatic void add_hit(int channel, int samples);
@@ -510,27 +593,22 @@ module nbk_matcher_tb;
     logic [31:0] t_end;
     if (owner < 0) return 0;
     if (accepted[owner].summarized) return (accepted[owner].summary_cycle + 4 <= cycle) ? 0 : 2;
-    t_end = to_base(accepted[owner].time_value, accepted[owner].epoch, epoch_count) + 32'(post);
-    if (!decidable(t_end, epoch_count)) return 1;
+    t_end = trigger_time(owner) + 32'(post);
+    if (!decidable(t_end)) return 1;
     foreach (pending[i])
-    if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER && !will_be_stale(pending[i]) &&
+    if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER && !stale_ahead(pending[i]) &&
         !decidable_after(pending[i], t_end))
       return 1;
     foreach (buffered[i])
-    if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER && !will_be_stale(buffered[i]) &&
+    if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER && !stale_ahead(buffered[i]) &&
         !decidable_after(buffered[i], t_end))
       return 1;
     return 2;
   endfunction
 
-  // Four syncs since the record's epoch, so the matcher no longer holds all their deltas
-  function automatic bit will_be_stale(int index);
-    return epoch_count - records[index].epoch >= 4;
-  endfunction
-
   // True when the record's stamp is newer than value (current base)
   function automatic bit decidable_after(int index, logic [31:0] value);
-    return signed_diff(to_base(stamp_of(index), records[index].epoch, epoch_count), value) > 0;
+    return signed_diff(record_time(index, stamp_of(index)), value) > 0;
   endfunction
 
   // Trigger intake as the spec decides it
@@ -556,6 +634,7 @@ module nbk_matcher_tb;
     resolve_age     = age;
     resolve_time    = time_value;
     resolve_epoch   = epoch_count;
+    resolve_loaded  = loaded_total;
     resolve_state   = slot_state(id % NBK_TRIG_SLOTS);
     window_accepted = 0;
     window_late     = 0;
@@ -601,6 +680,7 @@ module nbk_matcher_tb;
                     "accept pulse of trigger %0d age %0d", resolving, resolve_age));
       item.id            = resolving;
       item.epoch         = resolve_epoch;
+      item.loaded        = resolve_loaded;
       item.time_value    = resolve_time;
       item.present_cycle = cycle - RESOLVE_CYCLES;
       item.summarized    = 1'b0;
@@ -668,15 +748,22 @@ module nbk_matcher_tb;
     if (due_slack > 0) due_summaries++;
     summary_hits[id]              = int'(packet[NBK_SUM_HITS_HI:NBK_SUM_HITS_LO]);
     begin
-      logic [31:0] t_end = to_base(
-          accepted[owner].time_value, accepted[owner].epoch, epoch_count
-      ) + 32'(post);
-      `NBK_CHECK(decidable(t_end, epoch_count), $sformatf(
+      logic [31:0] t_end = trigger_time(owner) + 32'(post);
+      int          head = buffer_head();
+      `NBK_CHECK(decidable(t_end), $sformatf(
                  "summary of trigger %0d before the decided time passed T + POST", id));
       if (quiet) begin
-        `NBK_CHECK(!decidable(t_end + 32'(ON_TIME_SLACK), epoch_count), $sformatf(
+        `NBK_CHECK(!decidable(t_end + 32'(ON_TIME_SLACK)), $sformatf(
                    "summary of trigger %0d late on a quiet chip", id));
       end
+
+      // The merge's low-water mark and the buffer head hold the decided time too
+      `NBK_CHECK(signed_diff(water_abs + loaded_total, t_end) > 0, $sformatf(
+                 "summary of trigger %0d before the low-water mark passed T + POST", id));
+      if (head >= 0 && !stale_ahead(head))
+        `NBK_CHECK(signed_diff(record_time(head, stamp_of(head)), t_end) > 0, $sformatf(
+                   "summary of trigger %0d while record %0d, not newer than T + POST, waits",
+                   id, head));
     end
 
     // Counts over every record the window can hold
@@ -695,25 +782,17 @@ module nbk_matcher_tb;
         end
       end else if (kind == NBK_REC_RUN && run_overlaps(owner, i)) begin
         drops += int'(records[i].data[NBK_REC_COUNT_HI:NBK_REC_COUNT_LO]);
-        if (!in_window(
-                owner, stamp_of(i), records[i].epoch
-            ) || !in_window(
-                owner, run_last(i), records[i].epoch
-            ))
+        if (!in_window(owner, record_time(i, stamp_of(i))) ||
+            !in_window(owner, record_time(i, run_last(i))))
           straddled_runs++;
         if (readout == NBK_READOUT_COMBINED)
           `NBK_CHECK(records[i].emitted, $sformatf(
                      "summary of trigger %0d ahead of its run (record %0d)", id, i));
       end
-      if (kind != NBK_REC_SYNC_MARKER && signed_diff(
-              to_base(
-                  stamp_of(i), records[i].epoch, epoch_count
-              ),
-              to_base(
-                  accepted[owner].time_value,
-                  accepted[owner].epoch,
-                  epoch_count) - 32'(pre) - 32'(buffer_span_max) - 32'(HORIZON)
-          ) < 0)
+      // Stale records lie in a base that lacks some jumps, so they end nothing
+      if (kind != NBK_REC_SYNC_MARKER && !records[i].stale && !stale_ahead(i) &&
+          signed_diff(record_time(i, stamp_of(i)),
+                      trigger_time(owner) - 32'(pre) - 32'(buffer_span_max) - 32'(HORIZON)) < 0)
         break;
     end
     if (hits > 16'hFFFF) hits = 16'hFFFF;
@@ -766,10 +845,10 @@ module nbk_matcher_tb;
       if (readout != NBK_READOUT_STREAM && !records[index].stale) begin
         logic [1:0] record_kind = kind_of(index);
         if (record_kind == NBK_REC_HIT)
-          `NBK_CHECK(decidable(stamp_of(index), records[index].epoch), $sformatf(
+          `NBK_CHECK(decidable(record_time(index, stamp_of(index))), $sformatf(
                      "hit record %0d left before it was decidable", index));
         if (record_kind == NBK_REC_RUN)
-          `NBK_CHECK(decidable(run_last(index), records[index].epoch), $sformatf(
+          `NBK_CHECK(decidable(record_time(index, run_last(index))), $sformatf(
                      "run record %0d left before its last stamp was decidable", index));
       end
       case (kind_of(
@@ -830,7 +909,14 @@ module nbk_matcher_tb;
     if (rec_taken) begin
       int index = buffered.pop_front();
       records[index].read_cycle = cycle;
-      if (counted_record(index) && will_be_stale(index)) mark_stale(index);
+      `NBK_CHECK(records[index].passed === read_passed && records[index].marker_epoch === read_epoch,
+                 $sformatf("bench: record %0d read with counts unlike its prediction", index));
+      if (stale_ahead(index)) begin
+        mark_stale(index);
+        stale_unread--;
+      end
+      pass_record(index, read_passed, read_epoch);
+      read_markers += records[index].lost + int'(kind_of(index) == NBK_REC_SYNC_MARKER);
       read_back.push_back(index);
     end
 
@@ -859,55 +945,63 @@ module nbk_matcher_tb;
 
   function automatic void mark_stale(int index);
     records[index].stale = 1'b1;
-    if (readout != NBK_READOUT_STREAM) model_stale++;
+    if (readout != NBK_READOUT_STREAM) begin
+      model_stale++;
+      stale_read++;
+    end
     if (!stale_of_epoch.exists(records[index].epoch)) stale_of_epoch[records[index].epoch] = 0;
     stale_of_epoch[records[index].epoch]++;
   endfunction
 
-  // At the load of a fourth pending sync, records of the oldest epoch that the
-  // matcher has read but not decided become stale. A record close to its
-  // decision could go either way, so the stimulus must keep clear of that.
-  function automatic void stale_at_load();
-    int oldest = epoch_count + 1 - 4;
-    foreach (read_back[i]) begin
-      int index = read_back[i];
-      if (!counted_record(index) || records[index].stale || records[index].epoch != oldest)
-        continue;
-      if (!decidable(last_stamp(index), oldest)) mark_stale(index);
-      else if (!decidable(last_stamp(index) + 32'd32, oldest) || cycle - records[index].read_cycle < 32)
-        `NBK_ERROR($sformatf("record %0d is at its decision when a fourth sync loads", index));
-    end
+  // Count sync markers at the place right after a record
+  function automatic void add_to_place(int carrier, int count, logic [31:0] jump_sum);
+    logic [31:0] sum = records[carrier].lost_delta;
+    records[carrier].lost += count;
+    records[carrier].lost_delta = sum + jump_sum;
+    if (records[carrier].lost_delta < sum) wrapped_sums++;
+    if (kind_of(carrier) == NBK_REC_SYNC_MARKER) marker_carriers++;
+    if (records[carrier].lost >= 2 && records[carrier].lost - count < 2) multi_carriers++;
+    last_carrier = carrier;
+    predict_stream();
   endfunction
 
-  // The buffer drops the marker of the sync just loaded. Its place is right
-  // after the last record written, so that record carries it. A record
-  // already offered to the matcher cannot take it, and then the marker stays.
-  function automatic bit drop_marker_after();
-    int carrier = -1;
-    if (pending.size() > 0) carrier = pending[$];
-    else if (buffered.size() > 1 || (buffered.size() == 1 && !(rec_valid && !rec_taken)))
-      carrier = buffered[$];
+  // The record `back` places from the end of the stream, unless it is already
+  // offered to the matcher, whose count must then stay as it is
+  function automatic int open_record(int back);
+    int position = buffered.size() + pending.size() - 1 - back;
+    if (position < 0) return -1;
+    if (position == 0 && rec_valid && !rec_taken) return -1;
+    return position < buffered.size() ? buffered[position] : pending[position-buffered.size()];
+  endfunction
+
+  // The buffer drops the marker of the sync just loaded, at the place right
+  // after the last record written. When that record is already offered, the
+  // marker stays in the stream instead.
+  function automatic bit drop_marker_after(logic [31:0] jump);
+    int carrier = open_record(0);
     if (carrier < 0) return 1'b0;
-    if (records[carrier].lost < 15) records[carrier].lost++;
-    if (kind_of(carrier) == NBK_REC_SYNC_MARKER) marker_carriers++;
-    if (records[carrier].lost == 2) multi_carriers++;
-    last_carrier = carrier;
+    add_to_place(carrier, 1, jump);
     return 1'b1;
   endfunction
 
   function automatic bit marker_last();
     return pending.size() > 0 && kind_of(pending[$]) == NBK_REC_SYNC_MARKER &&
-        records[pending[$]].lost == 0;
+        records[pending[$]].lost == 0 && open_record(1) >= 0;
   endfunction
 
-  // The previous sync marker, just before the new one in the stream, is
-  // dropped at the place of a discarded run whose entry the new marker
-  // takes, so the new marker carries it
+  // The previous sync marker was dropped with a run pending, and the new
+  // marker takes the run's entry. The run takes the place with it, so the
+  // dropped marker counts right after the record before it.
   function automatic void drop_marker_before();
+    int dropped = pending[pending.size()-2];
     pending.delete(pending.size() - 2);
-    records[pending[$]].lost = 1;
+    add_to_place(open_record(1), 1, stamp_of(dropped));
     next_carriers++;
-    last_carrier = pending[$];
+  endfunction
+
+  function automatic bit output_held();
+    return (cycle >= hold_start && cycle < hold_end) ||
+        (hold_period > 0 && cycle % hold_period < hold_length);
   endfunction
 
   // Summaries due by the retirement rule
@@ -917,25 +1011,27 @@ module nbk_matcher_tb;
     if (due_slack <= 0) return;
     if (buffered.size() > 0) begin
       unread = 1'b1;
-      first  = to_base(records[buffered[0]].place, records[buffered[0]].epoch, epoch_count);
+      first  = place_time(buffered[0]);
     end else if (pending.size() > 0) begin
       unread = 1'b1;
-      first  = to_base(records[pending[0]].place, records[pending[0]].epoch, epoch_count);
+      first  = place_time(pending[0]);
     end
     // A record read but not yet decidable holds the decided time at its stamp
     foreach (read_back[i]) begin
       int index = read_back[i];
       if (!counted_record(index) || records[index].stale ||
-          decidable(last_stamp(index), records[index].epoch))
+          decidable(record_time(index, last_stamp(index))))
         continue;
-      if (!unread || signed_diff(to_base(stamp_of(index), records[index].epoch, epoch_count), first) < 0)
-        first = to_base(stamp_of(index), records[index].epoch, epoch_count);
+      if (!unread || signed_diff(record_time(index, stamp_of(index)), first) < 0)
+        first = record_time(index, stamp_of(index));
       unread = 1'b1;
     end
     foreach (accepted[k]) begin
       logic [31:0] t_end;
       if (accepted[k].summarized) continue;
-      if (cycle >= hold_start && cycle < hold_end) begin
+      // When a stale record is decided depends on a base that lacks some
+      // jumps, so no summary is due while one waits
+      if (output_held() || stale_unread > 0 || stale_read > pulse_stale) begin
         accepted[k].due_cycle = -1;
         continue;
       end
@@ -946,25 +1042,27 @@ module nbk_matcher_tb;
                      accepted[k].id, due_slack));
         continue;
       end
-      t_end = to_base(accepted[k].time_value, accepted[k].epoch, epoch_count) + 32'(post);
-      if (decidable(t_end, epoch_count) && signed_diff(now - 32'(HORIZON), t_end) > 0 &&
+      t_end = trigger_time(k) + 32'(post);
+      if (decidable(t_end) && signed_diff(now - 32'(HORIZON), t_end) > 0 &&
           (!unread || signed_diff(first, t_end) > 0))
         accepted[k].due_cycle = cycle;
     end
   endtask
 
   // One cycle of stimulus. lose 1 drops the sync marker after the last
-  // record, lose 2 drops the previous sync marker into this one.
+  // record, lose 2 drops the previous sync marker at the record before it,
+  // and lose 3 drops this one at the earlier place of record place_ahead.
   task automatic advance(bit do_sync, logic [31:0] jump, int lose = 0);
     cycle++;
     trig_valid <= 1'b0;
     sync_load  <= 1'b0;
 
     if (do_sync) begin
-      stale_at_load();
       epoch_count++;
       sync_sequence++;
-      delta_of[epoch_count] = jump;
+      loaded_total = loaded_total + jump;
+      if (epoch_count - read_markers > most_syncs_waiting)
+        most_syncs_waiting = epoch_count - read_markers;
       now        <= now + 32'd1 + jump;
       epoch      <= 2'(epoch_count);
       sync_load  <= 1'b1;
@@ -976,7 +1074,10 @@ module nbk_matcher_tb;
         data[NBK_REC_STAMP_HI:NBK_REC_STAMP_LO] = jump;
         data[NBK_REC_SEQ_HI:NBK_REC_SEQ_LO]     = 7'(sync_sequence);
         if (lose == 2 && !marker_last()) lose = 1;
-        if (lose == 1 && drop_marker_after()) begin
+        if (lose == 3) begin
+          add_to_place(place_ahead, 1, jump);
+          lost_made++;
+        end else if (lose == 1 && drop_marker_after(jump)) begin
           lost_made++;
         end else begin
           push_record(data, cycle + HORIZON);
@@ -1029,6 +1130,7 @@ module nbk_matcher_tb;
     int          water_epoch = epoch_count;
     if (pending.size() > 0 && records[pending[0]].release_cycle <= cycle)
       buffered.push_back(pending.pop_front());
+    water_abs = water - loaded_total;
 
     foreach (pending[i]) begin
       if (kind_of(pending[i]) != NBK_REC_SYNC_MARKER) begin
@@ -1036,6 +1138,7 @@ module nbk_matcher_tb;
         if (e < water_epoch || signed_diff(stamp_of(pending[i]), water) < 0) begin
           water       = stamp_of(pending[i]);
           water_epoch = e;
+          water_abs   = water - records[pending[i]].passed;
         end
         break;
       end
@@ -1059,14 +1162,17 @@ module nbk_matcher_tb;
     else rec_valid <= 1'b1;
     if (buffered.size() > 0) begin
       rec_data <= records[buffered[0]].data;
-      rec_lost <= NBK_LOST_W'(records[buffered[0]].lost);
+      rec_lost       <= NBK_LOST_W'(records[buffered[0]].lost);
+      rec_lost_delta <= records[buffered[0]].lost_delta;
     end else begin
-      rec_lost <= '0;
+      rec_lost       <= '0;
+      rec_lost_delta <= '0;
     end
   endtask
 
   task automatic drive_ready();
-    if (cycle >= hold_start && cycle < hold_end) evt_ready <= 1'b0;
+    if (output_held()) evt_ready <= 1'b0;
+    else if (ready_period > 0) evt_ready <= cycle % ready_period == 0;
     else evt_ready <= ($urandom_range(99) < ready_percent);
   endtask
 
@@ -1086,6 +1192,8 @@ module nbk_matcher_tb;
   task automatic finish_run();
     longint limit;
     hold_end = 0;
+    hold_period = 0;
+    ready_period = 0;
     ready_percent = 100;
     limit = cycle + 3 * HORIZON + int'(latency) + int'(pre) + int'(post) + NBK_G_CYCLES + 4 * buffer_span_max + 4000;
     while (cycle < limit) step(1'b0);
@@ -1183,6 +1291,21 @@ module nbk_matcher_tb;
     last_carrier       = -1;
     records_held_until = 0;
     stale_of_epoch.delete();
+    // The matcher counts epochs from 0 after reset
+    epoch_count        = 0;
+    loaded_total       = '0;
+    read_passed        = '0;
+    read_epoch         = '0;
+    wrapped_sums       = 0;
+    stale_read         = 0;
+    stale_unread       = 0;
+    place_ahead        = -1;
+    read_markers       = 0;
+    most_syncs_waiting = 0;
+    wide_jump_percent  = 0;
+    ready_period       = 0;
+    hold_period        = 0;
+    hold_length        = 0;
   endtask
 
   task automatic start_run(logic [1:0] mode, logic [31:0] start_time);
@@ -1497,6 +1620,7 @@ module nbk_matcher_tb;
 
   // Dropped sync markers
   function automatic logic [31:0] random_jump();
+    if (wide_jump_percent > 0 && $urandom_range(99) < wide_jump_percent) return $urandom;
     return 32'($urandom_range(200000)) - 32'd100000;
   endfunction
 
@@ -1511,12 +1635,13 @@ module nbk_matcher_tb;
   endtask
 
   // Syncs on consecutive cycles from `at`, after a hit in the cycle before and
-  // with no record between their markers, one for each entry of lose
-  task automatic sync_group(longint at, int lose[$]);
+  // with no record between their markers, one for each entry of lose. The
+  // jumps are random where none is given.
+  task automatic sync_group(longint at, int lose[$], logic [31:0] jumps[$] = '{});
     while (cycle < at - 1) step(1'b1);
     add_hit($urandom_range(63), 1);
     last_carrier = -1;
-    foreach (lose[k]) step(1'b0, 1'b1, random_jump(), lose[k]);
+    foreach (lose[k]) step(1'b0, 1'b1, k < jumps.size() ? jumps[k] : random_jump(), lose[k]);
   endtask
 
   // A trigger of the old epoch whose window takes in the loads, one of the
@@ -1527,8 +1652,9 @@ module nbk_matcher_tb;
     `NBK_CHECK(plan_trigger(at + 800, 300, -1, 100), "trigger after the loads planned");
   endfunction
 
-  task automatic lost_case(longint at, int lose[$], logic [1:0] kind, int count, ref int carriers[$]);
-    sync_group(at, lose);
+  task automatic lost_case(longint at, int lose[$], logic [1:0] kind, int count, ref int carriers[$],
+                           input logic [31:0] jumps[$] = '{});
+    sync_group(at, lose, jumps);
     `NBK_CHECK(last_carrier >= 0 && kind_of(last_carrier) == kind && records[last_carrier].lost == count,
                $sformatf("%0d dropped markers at cycle %0d carried by record %0d", count, at,
                          last_carrier));
@@ -1549,8 +1675,7 @@ module nbk_matcher_tb;
     end
   endfunction
 
-  // One sync whose marker is dropped, then three syncs close enough that a
-  // delta kept for the dropped marker would make the fourth
+  // One sync whose marker is dropped, then three syncs close behind it
   task automatic test_lost_marker();
     latency <= 14'd600;
     pre     <= 13'd100;
@@ -1583,22 +1708,27 @@ module nbk_matcher_tb;
     end
   endtask
 
-  // Records of the oldest epoch are held in the buffer over four and then
-  // five pending syncs, and two of the markers that end the stale epochs
-  // are dropped
+  // Records of one epoch wait in the buffer while five syncs load, three of
+  // whose markers are dropped, and are all decided in their own base. Then
+  // a sync marker is counted at a place some records ahead of where it
+  // stood, which leaves the hits and runs between stale.
   task automatic stale_case(logic [1:0] mode);
-    longint hold;
-    int     oldest, run_index, window_id;
+    longint hold, ahead;
+    int     oldest, run_index, window_id, ahead_id, ahead_epoch;
+    int     expected_stale = 0;
     int     carriers[$];
     start_lost_run(mode);
     hold   = cycle + 3000;
+    ahead  = hold + 3200;
     oldest = epoch_count;
     `NBK_CHECK(plan_trigger(hold - 1400, 300, -1, 100), "trigger before the hold planned");
     window_id = next_id;
-    `NBK_CHECK(plan_trigger(hold - 500, 300, -1, 100), "trigger over stale records planned");
-    `NBK_CHECK(plan_trigger(hold + 150, 300, -1, 100), "trigger over both stale epochs planned");
+    `NBK_CHECK(plan_trigger(hold - 500, 300, -1, 100), "trigger over the held records planned");
+    `NBK_CHECK(plan_trigger(hold + 150, 300, -1, 100), "trigger over the first loads planned");
     `NBK_CHECK(plan_trigger(hold + 350, 300, -1, 100), "trigger over the last loads planned");
     `NBK_CHECK(plan_trigger(hold + 2000, 300, -1, 100), "trigger after the hold planned");
+    ahead_id = next_id;
+    `NBK_CHECK(plan_trigger(ahead - 10, 300, -1, 100), "trigger over the stale records planned");
     while (cycle < hold) step(1'b1);
     records_held_until = hold + 500;
     while (cycle < hold + 50) step(1'b1);
@@ -1608,33 +1738,43 @@ module nbk_matcher_tb;
     lost_case(hold + 200, '{0, 1}, NBK_REC_SYNC_MARKER, 1, carriers);
     sync_group(hold + 300, '{0});
     lost_case(hold + 400, '{1}, NBK_REC_HIT, 1, carriers);
+    sync_group(hold + 420, '{0});
+
+    // A small jump keeps the stale records' base close to the true one
+    while (cycle < ahead - 40) step(1'b1);
+    add_hit($urandom_range(63), 1);
+    place_ahead = pending[$];
+    ahead_epoch = epoch_count;
+    add_run(1'b0, 10, 3);
+    while (cycle < ahead) step(1'b1);
+    foreach (pending[i]) if (pending[i] > place_ahead && counted_record(pending[i])) expected_stale++;
+    step(1'b0, 1'b1, 32'($urandom_range(2000)) - 32'd1000, 3);
     run_random(4000);
 
-    `NBK_CHECK_EQ(lost_made, 3, "dropped sync markers");
+    `NBK_CHECK_EQ(lost_made, 4, "dropped sync markers");
     `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
-    `NBK_CHECK(stale_of_epoch.exists(oldest) && stale_of_epoch.exists(oldest + 1),
-               "stale records of both oldest epochs");
+    `NBK_CHECK(records[run_index].emitted || mode == NBK_READOUT_TRIGGERED,
+               "drop run of the held epoch sent");
+    `NBK_CHECK(!records[run_index].stale, "drop run of the held epoch decided normally");
+    `NBK_CHECK(stale_of_epoch.exists(ahead_epoch) && stale_of_epoch[ahead_epoch] == expected_stale,
+               $sformatf("%0d stale records between the place and the marker", expected_stale));
     foreach (stale_of_epoch[e])
-      `NBK_CHECK(e == oldest || e == oldest + 1, $sformatf("stale records of epoch %0d", e));
-    `NBK_CHECK(records[run_index].stale, "drop run of the oldest epoch stale");
-    foreach (carriers[i]) `NBK_CHECK(records[carriers[i]].emitted || records[carriers[i]].stale,
-                                     $sformatf("carrier record %0d accounted", carriers[i]));
+      `NBK_CHECK(e == ahead_epoch, $sformatf("stale records of epoch %0d", e));
+    foreach (carriers[i]) `NBK_CHECK(records[carriers[i]].emitted,
+                                     $sformatf("carrier record %0d left", carriers[i]));
     if (mode != NBK_READOUT_STREAM) begin
-      `NBK_CHECK(model_stale > 0, "STALE_EPOCH expected");
-      `NBK_CHECK_EQ(model_accepted, 5, "triggers accepted");
-      `NBK_CHECK_EQ(due_summaries, 5, "summaries checked against the retirement rule");
-      `NBK_CHECK(summary_hits.exists(window_id) && summary_hits[window_id] == 0,
-                 "no hit counted for a window of stale records");
+      `NBK_CHECK_EQ(model_stale, expected_stale, "STALE_EPOCH expected");
+      `NBK_CHECK_EQ(model_accepted, 6, "triggers accepted");
+      `NBK_CHECK(summary_hits.exists(window_id) && summary_hits[window_id] > 0,
+                 "hits counted for the window of the held records");
+      `NBK_CHECK(summary_hits.exists(ahead_id), "summary of the trigger over the stale records");
     end
-    if (mode == NBK_READOUT_COMBINED) `NBK_CHECK(records[run_index].emitted, "stale drop run sent");
-    $display("lost_many stale %0d: %0d and %0d stale records of epochs %0d and %0d, %0d STALE_EPOCH",
-             mode, stale_of_epoch.exists(oldest) ? stale_of_epoch[oldest] : 0,
-             stale_of_epoch.exists(oldest + 1) ? stale_of_epoch[oldest + 1] : 0, oldest,
-             oldest + 1, pulse_stale);
+    $display("lost_many stale %0d: held records decided normally, %0d stale records of epoch %0d, %0d STALE_EPOCH",
+             mode, expected_stale, ahead_epoch, pulse_stale);
   endtask
 
   // Two and three markers passing with one record, with a hit or a sync
-  // marker as the carrier, then the stale epochs
+  // marker as the carrier, then the held and stale records
   task automatic test_lost_many();
     latency <= 14'd600;
     pre     <= 13'd100;
@@ -1650,11 +1790,11 @@ module nbk_matcher_tb;
       lost_case(at + 3000, '{1, 1, 1}, NBK_REC_HIT, 3, carriers);
       lost_case(at + 6000, '{0, 1}, NBK_REC_SYNC_MARKER, 1, carriers);
       lost_case(at + 9000, '{0, 1, 1}, NBK_REC_SYNC_MARKER, 2, carriers);
-      lost_case(at + 12000, '{0, 2}, NBK_REC_SYNC_MARKER, 1, carriers);
-      lost_case(at + 15000, '{0, 2, 1}, NBK_REC_SYNC_MARKER, 2, carriers);
+      lost_case(at + 12000, '{0, 2}, NBK_REC_HIT, 1, carriers);
+      lost_case(at + 15000, '{0, 0, 2}, NBK_REC_SYNC_MARKER, 1, carriers);
       run_random(4000);
       check_carriers(carriers);
-      `NBK_CHECK_EQ(lost_made, 11, "dropped sync markers");
+      `NBK_CHECK_EQ(lost_made, 10, "dropped sync markers");
       `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
       `NBK_CHECK_EQ(model_accepted, 18, "triggers accepted");
       `NBK_CHECK_EQ(due_summaries, 18, "summaries checked against the retirement rule");
@@ -1666,10 +1806,10 @@ module nbk_matcher_tb;
     foreach (readout_order[m]) stale_case(readout_order[m]);
   endtask
 
-  // The random test with groups of one to three syncs on consecutive cycles,
-  // far enough apart that no epoch goes stale, and half of their markers
-  // dropped
-  task automatic run_lost_random(logic [1:0] mode, longint cycles, ref int totals[4]);
+  // The random test with groups of one to three syncs and half of their
+  // markers dropped
+  task automatic run_lost_random(logic [1:0] mode, longint cycles, ref int totals[4],
+                                 input int sync_wait = 1400, input bit held = 1'b0);
     longint stop, next_sync;
     start_run(mode, $urandom);
     hit_per_mille  = 150;
@@ -1677,6 +1817,12 @@ module nbk_matcher_tb;
     run_per_mille  = 2;
     due_slack      = DUE_SLACK;
     lost_percent   = 50;
+    if (held) begin
+      hold_period       = 7000;
+      hold_length       = 2500;
+      wide_jump_percent = 10;
+      late_percent      = 5;
+    end
     stop           = cycle + cycles;
     next_sync      = cycle + 500 + $urandom_range(1500);
     while (cycle < stop) begin
@@ -1695,7 +1841,7 @@ module nbk_matcher_tb;
         if ($urandom_range(99) < lost_percent) lose = (k > 0 && $urandom_range(1) == 1) ? 2 : 1;
         step(syncs == 1, 1'b1, random_jump(), lose);
       end
-      next_sync = cycle + 1400 + $urandom_range(1500);
+      next_sync = cycle + sync_wait + $urandom_range(1500);
     end
     finish_run();
     `NBK_CHECK(lost_made > 0, "sync markers dropped");
@@ -1703,10 +1849,10 @@ module nbk_matcher_tb;
     totals[0] += marker_carriers;
     totals[1] += next_carriers;
     totals[2] += multi_carriers;
-    totals[3] += lost_refused;
-    $display("lost_random %0d: %0d sync markers dropped, %0d kept with no carrier, %0d left; carriers: %0d markers, %0d next markers, %0d with two or more; %0d summaries checked against the retirement rule",
+    totals[3] += wrapped_sums;
+    $display("lost_random %0d: %0d sync markers dropped, %0d kept with no carrier, %0d left; carriers: %0d markers, %0d before a discarded run, %0d with two or more, %0d jump sums wrapped; at most %0d syncs waiting; %0d summaries checked against the retirement rule",
              mode, lost_made, lost_refused, sync_markers_emitted, marker_carriers, next_carriers,
-             multi_carriers, due_summaries);
+             multi_carriers, wrapped_sums, most_syncs_waiting, due_summaries);
   endtask
 
   task automatic test_lost_random();
@@ -1720,9 +1866,123 @@ module nbk_matcher_tb;
     `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
     run_lost_random(NBK_READOUT_STREAM, 8000, totals);
     `NBK_CHECK(totals[0] > 0, "a sync marker carried the count");
-    `NBK_CHECK(totals[1] > 0, "the next sync marker carried the count");
+    `NBK_CHECK(totals[1] > 0, "a marker dropped before a discarded run was counted earlier");
     `NBK_CHECK(totals[2] > 0, "a record carried two or more");
   endtask
+
+  // The same with the output held for a stretch of every period, syncs
+  // closer together so that more than four load while records wait, and
+  // some jumps from the whole 32-bit range so that jump sums wrap
+  task automatic test_lost_held();
+    int totals[4] = '{0, 0, 0, 0};
+    int most = 0;
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    foreach (readout_order[m]) begin
+      int cycles = readout_order[m] == NBK_READOUT_STREAM ? 8000 : 24000;
+      run_lost_random(readout_order[m], cycles, totals, 300, 1'b1);
+      if (most_syncs_waiting > most) most = most_syncs_waiting;
+    end
+    `NBK_CHECK(most >= 5, $sformatf("at most %0d syncs waited behind the output", most));
+    `NBK_CHECK(totals[2] > 0, "a record carried two or more");
+    `NBK_CHECK(totals[3] > 0, "a jump sum wrapped");
+  endtask
+
+  // Places whose jump sums are far from zero, one wrapping past 2^32, while
+  // the output is held and records wait across eleven syncs
+  task automatic test_lost_delta();
+    latency <= 14'd600;
+    pre     <= 13'd100;
+    post    <= 16'd300;
+    foreach (readout_order[m]) begin
+      longint at;
+      int     carriers[$];
+      if (readout_order[m] == NBK_READOUT_STREAM) continue;
+      start_lost_run(readout_order[m]);
+      at         = cycle + 3000;
+      hold_start = at - 300;
+      hold_end   = at + 2000;
+      for (int g = 0; g < 5; g++)
+        `NBK_CHECK(plan_trigger(at + 400 * g - 150, 100, -1, 100), "trigger across the loads planned");
+      `NBK_CHECK(plan_trigger(at + 2460, 200, -1, 100), "trigger after the hold planned");
+      lost_case(at, '{1, 1}, NBK_REC_HIT, 2, carriers, '{32'h0000_3000, 32'h0000_5000});
+      lost_case(at + 400, '{1, 1, 1}, NBK_REC_HIT, 3, carriers,
+                '{32'hC000_0000, 32'h5000_0000, 32'h0000_2000});
+      lost_case(at + 800, '{0, 1}, NBK_REC_SYNC_MARKER, 1, carriers,
+                '{-32'h0000_4000, -32'h0000_1000});
+      lost_case(at + 1200, '{1}, NBK_REC_HIT, 1, carriers, '{32'h7FFF_F000});
+      lost_case(at + 1600, '{0, 0, 2}, NBK_REC_SYNC_MARKER, 1, carriers,
+                '{32'h0000_0100, 32'hFFFF_0000, 32'h0000_0200});
+      run_random(6000);
+      check_carriers(carriers);
+      `NBK_CHECK_EQ(lost_made, 8, "dropped sync markers");
+      `NBK_CHECK_EQ(lost_refused, 0, "sync markers that found no carrier");
+      `NBK_CHECK(wrapped_sums > 0, "a jump sum wrapped");
+      `NBK_CHECK(most_syncs_waiting >= 5, $sformatf(
+                 "only %0d syncs waited behind the output", most_syncs_waiting));
+      `NBK_CHECK_EQ(model_accepted, 6, "triggers accepted");
+      `NBK_CHECK_EQ(due_summaries, 6, "summaries checked against the retirement rule");
+      `NBK_CHECK_EQ(model_stale, 0, "stale records");
+      `NBK_CHECK(cross_epoch_tags > 0, "a hit tagged by a trigger of another epoch");
+      $display("lost_delta %0d: %0d syncs waited at most, %0d hits tagged across epochs, %0d tagged in all",
+               readout_order[m], most_syncs_waiting, cross_epoch_tags, tagged_emitted);
+    end
+  endtask
+
+  // 1,800 single-sample hits, one a cycle over 64 channels, inside the window
+  // of one trigger, leave at one event per 360 cycles while syncs load every
+  // `spacing` cycles behind them
+  task automatic test_burst(logic [1:0] mode, int spacing, bit with_runs);
+    longint first, next_sync, limit;
+    int     trigger_id, last_hit, runs = 0, run_hits = 0;
+    post <= 16'd1735;
+    start_run(mode, $urandom);
+    hit_per_mille  = 0;
+    trig_per_mille = 0;
+    ready_period   = 360;
+    due_slack      = 10 * 360;
+    first          = cycle + 100;
+    trigger_id     = next_id;
+    `NBK_CHECK(plan_trigger(first + int'(pre), 500, trigger_id, 100), "burst trigger planned");
+    while (cycle < first) step(1'b0);
+    for (int k = 0; k < 1800; k++) begin
+      add_hit(k % 64, 1);
+      last_hit = records.size() - 1;
+      if (with_runs && k % 150 == 75) begin
+        int count = $urandom_range(20, 1);
+        add_run(1'b0, $urandom_range(60, 1), count);
+        runs++;
+        run_hits += count;
+      end
+      step(1'b0);
+    end
+
+    next_sync = first + 5000;
+    limit     = cycle + 2 * 360 * (1800 + runs) + 100000;
+    while (!records[last_hit].emitted && cycle < limit) begin
+      if (cycle + 1 == next_sync) begin
+        step(1'b0, 1'b1, random_jump());
+        next_sync += spacing;
+      end else begin
+        step(1'b0);
+      end
+    end
+    finish_run();
+
+    `NBK_CHECK_EQ(model_accepted, 1, "burst trigger accepted");
+    `NBK_CHECK_EQ(tagged_emitted, 1800, "burst hits tagged");
+    `NBK_CHECK(summary_hits.exists(trigger_id) && summary_hits[trigger_id] == 1800,
+               "summary counts the whole burst");
+    `NBK_CHECK_EQ(pulse_stale, 0, "STALE_EPOCH pulses");
+    `NBK_CHECK(most_syncs_waiting >= 4, $sformatf(
+               "only %0d syncs loaded while the burst waited", most_syncs_waiting));
+    if (with_runs) `NBK_CHECK_EQ(runs_emitted, runs, "drop runs sent");
+    $display("burst %0d: %0d of 1800 hits tagged, summary %0d hits, %0d runs of %0d hits, %0d syncs loaded, at most %0d waiting, %0d STALE_EPOCH",
+             mode, tagged_emitted, summary_hits.exists(trigger_id) ? summary_hits[trigger_id] : -1,
+             runs, run_hits, epoch_count, most_syncs_waiting, pulse_stale);
+  endtask
+
 
   initial begin
     seed                    = nbk_tb_pkg::tb_seed();
@@ -1764,6 +2024,14 @@ module nbk_matcher_tb;
       "lost_marker": test_lost_marker();
       "lost_many": test_lost_many();
       "lost_random": test_lost_random();
+      "lost_held": test_lost_held();
+      "lost_delta": test_lost_delta();
+      "burst": begin
+        int spacing;
+        if (!$value$plusargs("sync_spacing=%d", spacing)) spacing = 20000;
+        if ($test$plusargs("combined")) test_burst(NBK_READOUT_COMBINED, spacing, 1'b1);
+        else test_burst(NBK_READOUT_TRIGGERED, spacing, 1'b0);
+      end
       default:   `NBK_ERROR({"unknown test ", test_name});
     endcase
     `NBK_FINISH;

@@ -60,7 +60,25 @@ TESTS += matcher_lost_random
 TEST_matcher_lost_random_BENCH := $(MATCHER_BENCH)
 TEST_matcher_lost_random_ARGS := +seed=24 +test=lost_random +timeout=600000
 
-# As above, with the loads of a sync group on consecutive cycles
+TESTS += matcher_lost_delta
+TEST_matcher_lost_delta_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lost_delta_ARGS := +seed=25 +test=lost_delta +timeout=300000
+
+TESTS += matcher_lost_held
+TEST_matcher_lost_held_BENCH := $(MATCHER_BENCH)
+TEST_matcher_lost_held_ARGS := +seed=26 +test=lost_held +timeout=600000
+
+# The burst of the specification's burst capacity, drained at one event per
+# 360 cycles while syncs load behind it
+TESTS += matcher_burst
+TEST_matcher_burst_BENCH := $(MATCHER_BENCH)
+TEST_matcher_burst_ARGS := +seed=27 +test=burst +sync_spacing=20000 +timeout=1500000
+
+TESTS += matcher_burst_combined
+TEST_matcher_burst_combined_BENCH := $(MATCHER_BENCH)
+TEST_matcher_burst_combined_ARGS := +seed=28 +test=burst +combined +sync_spacing=150000 +timeout=1500000
+
+# As lost_random, with the loads of a sync group on consecutive cycles
 TESTS += matcher_sync_consecutive
 TEST_matcher_sync_consecutive_BENCH := $(MATCHER_BENCH)
 TEST_matcher_sync_consecutive_ARGS := +seed=24 +test=lost_random +sync_gap=1 +timeout=600000
