@@ -68,8 +68,8 @@ TESTS += matcher_lost_held
 TEST_matcher_lost_held_BENCH := $(MATCHER_BENCH)
 TEST_matcher_lost_held_ARGS := +seed=26 +test=lost_held +timeout=600000
 
-# The burst of the specification's burst capacity, drained at one event per
-# 360 cycles while syncs load behind it
+# The 1,800-hit burst, drained at one event per 360 cycles while syncs load
+# behind it
 TESTS += matcher_burst
 TEST_matcher_burst_BENCH := $(MATCHER_BENCH)
 TEST_matcher_burst_ARGS := +seed=27 +test=burst +sync_spacing=20000 +timeout=1500000
@@ -82,4 +82,3 @@ TEST_matcher_burst_combined_ARGS := +seed=28 +test=burst +combined +sync_spacing
 TESTS += matcher_sync_consecutive
 TEST_matcher_sync_consecutive_BENCH := $(MATCHER_BENCH)
 TEST_matcher_sync_consecutive_ARGS := +seed=24 +test=lost_random +sync_gap=1 +timeout=600000
-TEST_matcher_sync_consecutive_XFAIL := a summary waits for the markers of two syncs loaded on consecutive cycles

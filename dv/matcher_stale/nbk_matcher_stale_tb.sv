@@ -24,8 +24,8 @@ module nbk_matcher_stale_tb;
   localparam integer BACK_TRIG_PRESENT = BACK_TRIG_CYCLE + 40;
   localparam integer RELEASE_CYCLE = FIRST_SYNC_CYCLE + SYNCS * SYNC_SPACING + 100;
 
-  // One marker counted three records and a run ahead, then four markers
-  // counted two records ahead
+  // One sync marker counted ahead of two hits and a run, then four markers
+  // counted ahead of two hits
   localparam integer AHEAD_CYCLE = 2000;
   localparam integer FOUR_CYCLE = 3500;
   localparam integer FOUR_JUMP = 300;

@@ -1,4 +1,4 @@
-# Matcher records left undecided across a fourth sync
+# Matcher records waiting across six syncs, and sync markers counted ahead of their place
 
 BENCHES += matcher_stale_tb
 BENCH_matcher_stale_tb_F := dv/matcher_stale/nbk_matcher_stale_tb.f
