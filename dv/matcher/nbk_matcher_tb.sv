@@ -66,8 +66,6 @@ module nbk_matcher_tb;
       .s_rec_lost         (rec_lost),
       .s_rec_lost_delta   (rec_lost_delta),
       .oldest_valid       (oldest_valid),
-      .oldest_stamp       (oldest_stamp),
-      .oldest_epoch       (oldest_epoch),
       .low_water          (low_water),
       .low_water_epoch    (low_water_epoch),
       .m_evt_valid        (evt_valid),
