@@ -33,8 +33,6 @@ module nbk_matcher_tb;
   logic [NBK_LOST_W-1:0] rec_lost = '0;
   logic [          31:0] rec_lost_delta = '0;
   logic                  oldest_valid = 1'b0;
-  logic [          31:0] oldest_stamp = '0;
-  logic [           1:0] oldest_epoch = '0;
   logic [          31:0] low_water = '0;
   logic [           1:0] low_water_epoch = '0;
   logic                  evt_valid;
@@ -479,7 +477,7 @@ module nbk_matcher_tb;
     pass_record(last, passed, marker);
   endfunction
 
-  // The oldest record the buffer offers the matcher, as oldest_stamp does
+  // The oldest record in the buffer, not counting sync markers
   function automatic int buffer_head();
     foreach (buffered[i]) if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER) return buffered[i];
     return -1;
@@ -1148,8 +1146,6 @@ module nbk_matcher_tb;
     foreach (buffered[i]) begin
       if (kind_of(buffered[i]) != NBK_REC_SYNC_MARKER) begin
         oldest_valid <= 1'b1;
-        oldest_stamp <= stamp_of(buffered[i]);
-        oldest_epoch <= 2'(records[buffered[i]].epoch);
         break;
       end
     end
@@ -1712,13 +1708,12 @@ module nbk_matcher_tb;
   // stood, which leaves the hits and runs between stale.
   task automatic stale_case(logic [1:0] mode);
     longint hold, ahead;
-    int     oldest, run_index, window_id, ahead_id, ahead_epoch;
+    int     run_index, window_id, ahead_id, ahead_epoch;
     int     expected_stale = 0;
     int     carriers[$];
     start_lost_run(mode);
     hold   = cycle + 3000;
     ahead  = hold + 3200;
-    oldest = epoch_count;
     `NBK_CHECK(plan_trigger(hold - 1400, 300, -1, 100), "trigger before the hold planned");
     window_id = next_id;
     `NBK_CHECK(plan_trigger(hold - 500, 300, -1, 100), "trigger over the held records planned");

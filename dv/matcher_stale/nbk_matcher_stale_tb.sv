@@ -50,8 +50,6 @@ module nbk_matcher_stale_tb;
   logic [NBK_LOST_W-1:0] rec_lost = '0;
   logic [          31:0] rec_lost_delta = '0;
   logic                  oldest_valid = 1'b0;
-  logic [          31:0] oldest_stamp = '0;
-  logic [           1:0] oldest_epoch = '0;
   logic [          31:0] low_water = '0;
   logic [           1:0] low_water_epoch = '0;
   logic                  evt_valid;
@@ -410,15 +408,13 @@ module nbk_matcher_stale_tb;
       rec_lost_delta = '0;
     end
 
-    // Oldest record in the buffer; newer ones are still in the merge
+    // A record other than a sync marker in the buffer; newer ones are still in the merge
     oldest_valid = 1'b0;
     for (int i = next_read; i < stream.size(); i++) begin
       logic [63:0] data = stream[i].data;
       if (stream[i].push_cycle + HORIZON > cycle) break;
       if (data[NBK_REC_KIND_HI:NBK_REC_KIND_LO] != NBK_REC_SYNC_MARKER) begin
         oldest_valid = 1'b1;
-        oldest_stamp = stamp_of(data);
-        oldest_epoch = data[NBK_REC_EPOCH_HI:NBK_REC_EPOCH_LO];
         break;
       end
     end
