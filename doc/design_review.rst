@@ -375,8 +375,11 @@ the covering test does not exist yet, and Known issues lists it.
        stopped the tile model, and the specification did not say whether
        its count still goes into a summary.
      - low
-     - Such a run is a stale record. It counts once in ``STALE``, goes into
-       no summary and is still sent in combined readout.
+     - A drop run is moved into the current time base like a hit, however
+       many syncs are pending. Where it is stale (its epoch differs from
+       that of the sync markers counted before it), it counts once in
+       ``STALE``, goes into no summary and is still sent in combined
+       readout.
      - ``tile_markers_stale`` (a channel drop run, triggered and combined
        readout).
    * - 36

@@ -146,8 +146,9 @@ whether a point was reached and by which tests.
        ``c_stale_by_epoch``, ``c_decided_from_read_floor``,
        ``c_decided_from_reset_floor``
      - ``tile_burst_syncs``, ``matcher_design_sync_held``,
-       ``matcher_design_lost_sum``, ``matcher_design_startup_held``, the
-       ``matcher_burst_*`` and ``matcher_stale`` tests
+       ``matcher_design_lost_sum``, ``matcher_design_startup_held``,
+       ``matcher_burst``, ``matcher_burst_combined``, ``matcher_lost_many``
+       and ``matcher_stale``
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,
@@ -449,11 +450,9 @@ test runs about 265,000 cycles.
 ``tile_span_epochs`` has a trigger come in epoch C over hits of epoch C
 only. ``tile_span_window`` sets ``POST`` to 2,000 and has the trigger come in
 epoch B, with a window that starts after R3's hits of epoch B and reaches
-over those of epoch C. The chip does not send the summary of a trigger whose
-``T + POST`` lies after the load of C until a later sync marker passes its
-matcher, so both tests are registered as known failures. ``tile_span_resync``
+over those of epoch C. Both summaries must count R3. ``tile_span_resync``
 holds both triggers and sends a fourth sync once R3 is decided, after which
-every summary must count R3.
+every summary must count R3 as well.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
