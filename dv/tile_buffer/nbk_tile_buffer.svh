@@ -107,9 +107,8 @@ endtask
 // -------------------------------------------------------------------
 
 // Syncs 1,500 cycles apart. At the fourth the hits of the epoch before the
-// first are still L + PRE + G from decidable, so all of them become stale.
-// The hits of the next epoch are as far from decidable but not the oldest,
-// so they and the hits after the fourth sync are matched normally.
+// first are still L + PRE + G from decidable, with four syncs pending. They
+// and every later hit must be matched in the current time base, none stale.
 task automatic stale_phase(int readout, ref logic [6:0] next_id);
   /*verilator no_inline_task*/
   string what = $sformatf("stale epochs, %s", readout == NBK_READOUT_TRIGGERED ? "triggered" :
@@ -143,12 +142,14 @@ task automatic stale_phase(int readout, ref logic [6:0] next_id);
     end
     while (now_edge() < commit + 1500) @(posedge clk);
   end
+  check(commit < base + BUFFER_LATENCY,
+        $sformatf("%s: the fourth sync came at cycle %0d of the phase, after the first hits were decidable",
+                  what, commit - base));
   while (now_edge() < commit + 2000) @(posedge clk);
   check_window(what, BUFFER_LATENCY);
   model.sync_guard = guard;
-  check(model.stale_records[k] > 0, $sformatf("%s: the model made no record stale", what));
-  $display("%s: chip %0d sent %0d hits, %0d records stale so far", what, k, hits_in_stream(k),
-           model.stale_records[k]);
+  $display("%s: chip %0d sent %0d hits, the fourth sync %0d cycles after the first", what, k,
+           hits_in_stream(k), commit - base);
   expect_buffer_counters(k, what);
 endtask
 

@@ -148,21 +148,19 @@ task automatic test_markers_full();
 endtask
 
 // -------------------------------------------------------------------
-// A channel drop run in a stale epoch
+// A channel drop run across four syncs
 // -------------------------------------------------------------------
 
 // Like the stale-epoch test of the hit buffer, on eight channels. Channels 1
 // to 7 take one hit every 70 cycles, and channel 0 takes six hits 16 cycles
 // apart, of which the last two make a drop run. Conversions take at most 3
 // cycles, so channel 0 is idle again for each of them. The trigger window covers
-// the run and the hits around it. At the fourth sync all of them are stale,
-// so the summary counts neither hits nor drops, and in combined readout the
-// run is still sent.
+// the run and the hits around it. At the fourth sync none of them is decided
+// yet, and the summary must still count every hit and the run's drops.
 task automatic stale_run_phase(int readout, ref logic [6:0] next_id);
   /*verilator no_inline_task*/
   string what = "stale drop run, combined";
   int k = MARKERS_CHIP;
-  int stale_before = model.stale_records[k];
   longint base;
   longint commit;
 
@@ -185,11 +183,13 @@ task automatic stale_run_phase(int readout, ref logic [6:0] next_id);
     end
     while (now_edge() < commit + 1500) @(posedge clk);
   end
+  check(commit < base + BUFFER_LATENCY,
+        $sformatf("%s: the fourth sync came at cycle %0d of the phase, after the run was decidable",
+                  what, commit - base));
   while (now_edge() < commit + 2000) @(posedge clk);
   check_window(what, BUFFER_LATENCY);
-  check(model.stale_records[k] > stale_before && model.ch_drops[k][0] > 0,
-        $sformatf("%s: the model made %0d records stale and counts %0d drops on channel 0", what,
-                  model.stale_records[k] - stale_before, model.ch_drops[k][0]));
+  check(model.ch_drops[k][0] > 0,
+        $sformatf("%s: the model counts no drops on channel 0", what));
   expect_buffer_counters(k, what);
   // CH_SELECT is 0 from reset
   expect_reg(k, NBK_REG_CH_DROPS, 32'(model.ch_drops[k][0]));

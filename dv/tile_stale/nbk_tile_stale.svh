@@ -1,4 +1,4 @@
-// A fourth pending sync while the full hit buffer drops sync markers, included in the tile testbench module
+// Four or more pending syncs while the full hit buffer drops sync markers, included in the tile testbench module
 
 localparam int STALE_CHIP = 0;
 localparam int STALE_LATENCY = 16383;
@@ -71,8 +71,8 @@ endtask
 // Triggers 1, 12 and 13 lie over R1, R2 and R3, and trigger 14 over no hit
 // in epoch D. IDs 2 to 11 are missed, and their summaries fill the root's
 // output queue while the port is held. We need that because a matcher with
-// room in its queue may go on deciding stale records, which send nothing,
-// and the entries they free would take the markers of D and later. Returns
+// room in its queue may go on deciding records that send nothing, and the
+// entries they free would take the markers of D and later. Returns
 // the sequence number of sync C.
 task automatic stale_overflow(string what, int syncs, output logic [6:0] seq_c);
   /*verilator no_inline_task*/
@@ -116,8 +116,6 @@ task automatic stale_overflow(string what, int syncs, output logic [6:0] seq_c);
   check(sync_markers_seen(k, seq_c) == 0 && sync_markers_seen(1, seq_c) == 1,
         $sformatf("%s: chips 0 and 1 sent %0d and %0d sync markers of sync C, expected 0 and 1", what,
                   sync_markers_seen(k, seq_c), sync_markers_seen(1, seq_c)));
-  check(model.stale_records[k] > stale_before,
-        $sformatf("%s: the model made no record stale, the stimulus missed its aim", what));
   $display("%s: chip %0d, summaries 1, 12, 13 and 14 count %0d, %0d, %0d and %0d drops, the model dropped %0d records and made %0d stale",
            what, k, model_summary_drops(k, 7'd1), model_summary_drops(k, 7'd12),
            model_summary_drops(k, 7'd13), model_summary_drops(k, 7'd14),
@@ -196,7 +194,7 @@ endtask
 // they become decidable the banks free exactly two entries and then none
 // until well after the last sync. SYNC_BASE is M - STALE_BELOW_M, and the
 // corrections of S0 and S2 put the tile time across M where a time marker is
-// needed. Three syncs follow the fill, so no epoch becomes stale:
+// needed. Three syncs follow the fill:
 //
 //   record                        free   result
 //   R1, hits after the fill       4      dropped into a pending run

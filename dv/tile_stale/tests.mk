@@ -1,4 +1,4 @@
-# A fourth pending sync while the full hit buffer drops sync markers, on the
+# Four or more pending syncs while the full hit buffer drops sync markers, on the
 # 2 x 2 tile with 8 channels
 
 TESTS += tile_stale_six_syncs
