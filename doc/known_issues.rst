@@ -325,7 +325,7 @@ test reaches.
      - The model cannot tell which side of a firing a write fell on while
        the source is on, and the specification gives no cycle count from a
        sync's arrival to its load.
-   * - The tile model predicts hit-buffer overflow and stale epochs only in
+   * - The tile model predicts hit-buffer overflow only in
        the tests that ask for it, and passes markers through its hit buffer
        only where a test sets ``buffer_checked``.
      - These are ``tile_buffer_full``, ``tile_buffer_stale`` and the
@@ -357,28 +357,54 @@ test reaches.
      - ``tile_markers_full`` is the only test of it, and in triggered
        readout a run shows only as a summary's drop count.
    * - A sync marker dropped while the hit buffer keeps four places of
-       dropped sync markers moves the newest place to its own, so the
-       markers of that place pass the matcher some records later than they
-       stood. While more than three syncs are pending, the records in
-       between are then decided stale.
+       dropped sync markers is counted at the newest place, ahead of where
+       it stood. The hits and drop runs in between are decided stale, or,
+       with four such markers, compared in a time base that lacks their
+       four jumps and may be tagged wrongly.
      - Four places are kept to bound the logic. Five places at once need
        sync markers dropped at five points of one buffer fill, and no tile
-       test builds that case.
-   * - The tile model takes a record decided stale at a fourth sync out of
-       the buffer at its decidable time, not when the matcher reads it.
-     - The tests of a fourth sync at a full buffer hold the matcher's output
-       queue full while the syncs come, so that no stale record is read
-       early.
+       test builds that case. The unit tests ``buffer_lost_fifth_place``,
+       ``matcher_lost_many`` and ``matcher_stale`` reach it, and the tile
+       model stops with "not modelled" if a test ever does.
+   * - No tile test reaches ``STALE_EPOCH``, so the test-plan bin of that
+       error class is excluded.
+     - A record is stale only after a fifth place of dropped sync markers
+       (see above). The matcher's unit tests check the stale decision, its
+       pulse and its counts.
+   * - The merge's low-water mark is moved into the current time base by
+       the jumps of the three newest sync loads, so it would be moved wrongly
+       if four syncs were loaded while it still lies in an older epoch.
+     - The merge keeps one time base for each of four epoch ages and closes
+       an epoch ``HORIZON`` after its sync, so that takes four syncs within
+       about ``HORIZON`` cycles, which no test sends.
+   * - While stale records pass the matcher, its read floor stays at the
+       last record that was not stale, so triggers retire later than they
+       could.
+     - The floor must not take a stale record's time, which lacks some
+       jumps. Retirement is late, never early.
+   * - The matcher's unit tests suspend their summary deadline while a
+       stale record waits, and markers counted ahead of their place appear
+       only in its directed tests, with four markers ahead only with equal
+       jumps of 300.
+     - The deadline cannot be placed while the stale record's time lacks
+       jumps, and the random tests draw places as the buffer keeps them.
+   * - The hit buffer's unit bench sees only the pulse of RUN_SATURATED, not
+       its source 63, and its random tests take the places from the records
+       that come out.
+     - The source is added in the error collector, and the bench does not
+       time the refill of the output stage. The tile tests check the source.
+   * - The hit buffer's designer bench stops on a buffer run whose count
+       reaches 1023, and its overload test bounds the moments at which four
+       places were kept only from delivery times.
+     - No designer test makes such a run, and the places are checked exactly
+       by the verifier's bench.
+   * - The tiles run the new tests of syncs during a burst at 8 channels a
+       chip only, and the burst target was not run with syncs.
+     - The burst target's 20 runs at 64 channels take about 10,000 s.
    * - The tile tests of summaries after dropped sync markers bound each
        summary's arrival by their own figure, a number of packet times past
        ``T + POST + L + PRE + G``.
      - The specification gives no latency for a summary.
-   * - ``buffer_epoch_wrap`` fails and is listed as a known failure. A
-       buffer run pending over four syncs keeps its span when it takes a
-       record whose two epoch bits equal its own, although that record is of
-       a later epoch.
-     - The hit buffer compares the epoch bits only, which repeat after four
-       syncs. It needs four sync markers dropped into one run.
    * - ``tile_lost_summaries`` gives the tile model the number of records
        the root's matcher sends while its output is held, counted from the
        chip's own stream, and checks only that it lies between 0 and 8.
@@ -387,22 +413,13 @@ test reaches.
    * - After a dropped sync marker the tile model reads the fine-time format
        of the records that follow from the last sync marker it saw.
      - A dropped sync that also changed ``MODE.fine`` is not tested.
-   * - ``matcher_sync_consecutive`` fails and is listed as a known
-       failure. A trigger's summary can wait up to about 1,000 cycles, until
-       the matcher has read the markers of two or three syncs loaded on
-       consecutive cycles, although the decided time passed its
-       ``T + POST`` before.
-     - Found by the matcher's unit test of dropped sync markers, and seen
-       with every marker kept too, so it is older than the places. At the
-       chip two syncs with distinct sequence numbers must reach two ports
-       one cycle apart for it. ``matcher_lost_random`` runs the same
-       stimulus with the loads four cycles apart, and passes.
    * - The matcher's unit tests of dropped sync markers require a summary
        within 256 cycles of the decided time passing ``T + POST``.
      - The figure is the testbench's own, because the specification gives
        no latency for a summary.
-   * - A buffer run in a stale epoch is not tested.
-     - ``tile_markers_stale`` covers a channel drop run only.
+   * - A stale buffer run is not tested on the tile, and a stale channel
+       drop run only in the matcher's unit tests.
+     - Both need a fifth place of dropped sync markers.
    * - ``tile_time_marker`` finds the root's sync load edge by a search over
        ``SYNC_BASE``, and the model predicts markers next to a sync load only
        when every load edge in its range gives the same markers, or after that

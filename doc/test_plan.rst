@@ -112,10 +112,10 @@ whether a point was reached and by which tests.
        (BUFFER_DROP), ``tile_ports_counters`` (PACKET_CRC, FIELD_CRC,
        PACKET_ABORT), ``tile_hop_loop`` (HOP_KILL), ``tile_failover``
        (CODE, LOCK_LOST), ``tile_resets_link`` (FAILOVER),
-       ``tile_buffer_stale`` (STALE_EPOCH), ``tile_overflow_saturate`` and
+       ``tile_overflow_saturate`` and
        ``tile_overflow_stream`` (RUN_SATURATED), ``tile_ports_prbs`` (PRBS),
        ``tile_modes_counters`` (TRIGGER), ``tile_queue_overflow``
-       (FIFO_OVERFLOW)
+       (FIFO_OVERFLOW), STALE_EPOCH excluded (see below)
    * - hit buffer overflow with its runs sent, a channel run folded into a
        buffer run, and runs that saturate
      - ``cg_packet_type.packet.buffer_drop_run``,
@@ -230,9 +230,11 @@ whether a point was reached and by which tests.
      - ``tile_span_resync``, ``tile_span_epochs`` and ``tile_span_window``
        (known failures), ``buffer_epoch_above``, ``buffer_epoch_below``,
        ``buffer_epoch_channel_run``
-   * - channel drop run in a stale epoch, in triggered and combined readout
+   * - a STALE_EPOCH report, which needs a fifth place of dropped sync
+       markers in one buffer fill
      - ``cg_error_class.class_code.stale_epoch``
-     - ``tile_markers_stale``
+     - excluded: no tile test builds a fifth place (the matcher's unit
+       tests check the stale decision)
    * - error events of one class on every channel in the same cycle,
        and several such cycles within one report gap
      - ``cg_error_class.class_code.late_done``,
