@@ -112,10 +112,10 @@ whether a point was reached and by which tests.
        (BUFFER_DROP), ``tile_ports_counters`` (PACKET_CRC, FIELD_CRC,
        PACKET_ABORT), ``tile_hop_loop`` (HOP_KILL), ``tile_failover``
        (CODE, LOCK_LOST), ``tile_resets_link`` (FAILOVER),
-       ``tile_buffer_stale`` (STALE_EPOCH), ``tile_overflow_saturate`` and
+       ``tile_overflow_saturate`` and
        ``tile_overflow_stream`` (RUN_SATURATED), ``tile_ports_prbs`` (PRBS),
        ``tile_modes_counters`` (TRIGGER), ``tile_queue_overflow``
-       (FIFO_OVERFLOW)
+       (FIFO_OVERFLOW), STALE_EPOCH excluded (see below)
    * - hit buffer overflow with its runs sent, a channel run folded into a
        buffer run, and runs that saturate
      - ``cg_packet_type.packet.buffer_drop_run``,
@@ -125,17 +125,30 @@ whether a point was reached and by which tests.
        ``tile_overflow_saturate``
    * - sync markers dropped by the full hit buffer: a place after a pending
        run or after the last record written, several markers at one place,
-       two and five places, a count that saturates, and markers that pass
-       the matcher together or end the count of syncs beyond three
+       two places, a fifth place counted at the newest, a count that wraps,
+       a discarded run whose place moves back or merges, a run crossed by a
+       dropped sync marker, and markers that pass the matcher together
      - ``c_lost_place_at_run``, ``c_lost_place_after_record``,
        ``c_lost_place_shared``, ``c_lost_places_two``,
-       ``c_lost_place_moved``, ``c_lost_count_saturated``,
-       ``c_lost_place_read``, ``c_markers_passed_together``,
-       ``c_markers_passed_clear_skip``
+       ``c_lost_place_bumped``, ``c_lost_count_wrapped``,
+       ``c_lost_place_discard_moved``, ``c_lost_place_discard_merged``,
+       ``c_lost_place_read``, ``c_run_crossed_fold``,
+       ``c_markers_passed_together``
      - ``tile_lost_summaries``, ``tile_lost_marker_pair``,
        ``tile_lost_discard``, ``tile_stale_six_syncs``,
-       ``tile_stale_two_places``, the ``buffer_lost_*`` and
-       ``matcher_lost_*`` tests
+       ``tile_stale_two_places``, ``tile_cross_four_syncs``, the
+       ``buffer_lost_*``, ``buffer_design_*`` and ``matcher_lost_*`` tests
+   * - the matcher's running sum of sync jumps: a load with more than three
+       syncs pending, a jump sum of dropped markers taken off, a record
+       decided stale by its epoch, and the decided time taken from the read
+       floor, also before any record has left stage 1
+     - ``c_sync_load_many_pending``, ``c_lost_delta_passed``,
+       ``c_stale_by_epoch``, ``c_decided_from_read_floor``,
+       ``c_decided_from_reset_floor``
+     - ``tile_burst_syncs``, ``matcher_design_sync_held``,
+       ``matcher_design_lost_sum``, ``matcher_design_startup_held``,
+       ``matcher_burst``, ``matcher_burst_combined``, ``matcher_lost_many``
+       and ``matcher_stale``
    * - each port mode
      - ``cg_port_mode.mode`` (normal, loopback, PRBS at the transmitter),
        ``c_tx_loopback_char``, ``c_rx_prbs_char_checked``,
@@ -217,9 +230,11 @@ whether a point was reached and by which tests.
      - ``tile_span_resync``, ``tile_span_epochs`` and ``tile_span_window``
        (known failures), ``buffer_epoch_above``, ``buffer_epoch_below``,
        ``buffer_epoch_channel_run``
-   * - channel drop run in a stale epoch, in triggered and combined readout
+   * - a STALE_EPOCH report, which needs a fifth place of dropped sync
+       markers in one buffer fill
      - ``cg_error_class.class_code.stale_epoch``
-     - ``tile_markers_stale``
+     - excluded: no tile test builds a fifth place (the matcher's unit
+       tests check the stale decision)
    * - error events of one class on every channel in the same cycle,
        and several such cycles within one report gap
      - ``cg_error_class.class_code.late_done``,
@@ -437,11 +452,9 @@ test runs about 265,000 cycles.
 ``tile_span_epochs`` has a trigger come in epoch C over hits of epoch C
 only. ``tile_span_window`` sets ``POST`` to 2,000 and has the trigger come in
 epoch B, with a window that starts after R3's hits of epoch B and reaches
-over those of epoch C. The chip does not send the summary of a trigger whose
-``T + POST`` lies after the load of C until a later sync marker passes its
-matcher, so both tests are registered as known failures. ``tile_span_resync``
+over those of epoch C. Both summaries must count R3. ``tile_span_resync``
 holds both triggers and sends a fourth sync once R3 is decided, after which
-every summary must count R3.
+every summary must count R3 as well.
 
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after

@@ -1062,6 +1062,7 @@ module nbk_tile_tb #(
   `include "nbk_tile_lost.svh"
   `include "nbk_tile_cross.svh"
   `include "nbk_tile_stale.svh"
+  `include "nbk_tile_burst.svh"
 
   function automatic bit has_prefix(string name, string prefix);
     return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
@@ -1155,6 +1156,7 @@ module nbk_tile_tb #(
         else if (has_prefix(test_name, "tile_lost_")) run_lost_test(test_name);
         else if (has_prefix(test_name, "tile_cross_")) run_cross_test(test_name);
         else if (has_prefix(test_name, "tile_stale_")) run_stale_test(test_name);
+        else if (has_prefix(test_name, "tile_burst_")) run_burst_test(test_name);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     finish_replies();
