@@ -260,7 +260,7 @@ $(foreach test,$(sort $(TESTS)),$(eval $(call TEST_RULES,$(test))))
 # starts ready goals in the order given, so the tile tests go longest first
 # (LONG_TESTS, by processor time in a coverage run) and the last to start
 # are short ones.
-LONG_TESTS := tile_lost_summaries tile_overflow_stream tile_overflow_combined tile_failover tile_align_4x4 \
+LONG_TESTS := tile_lost_summaries tile_burst_syncs tile_burst_syncs_sparse tile_cross_channel_run tile_cross_four_syncs tile_cross_one_sync tile_overflow_stream tile_overflow_combined tile_failover tile_align_4x4 \
   tile_route_change tile_modes_counters tile_ports_prbs tile_cut_one_way tile_time_marker tile_triggered tile_modes_port_test tile_modes_stream tile_modes_combined \
   tile_buffer_full tile_modes_triggered tile_resets_chip tile_resets_link tile_ports_counters \
   tile_route_hold_commands tile_ports_loopback tile_trig_route tile_stream tile_modes_drops \

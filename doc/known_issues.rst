@@ -401,6 +401,28 @@ test reaches.
    * - The tiles run the new tests of syncs during a burst at 8 channels a
        chip only, and the burst target was not run with syncs.
      - The burst target's 20 runs at 64 channels take about 10,000 s.
+   * - ``tile_cross_channel_first`` fails and is listed as a known failure.
+       With ``HORIZON`` at 3,400 and three syncs within it, the merge's
+       checker reports a channel FIFO head of the epoch that ended three
+       syncs earlier taken about 1,000 cycles before it was releasable.
+     - Seen on the RTL before and after the change to the matcher and hit
+       buffer, in the merge, which that change did not touch. Whether the
+       merge or its checker is wrong was not settled. No other test sends
+       three syncs within one ``HORIZON``.
+   * - No passing test has a channel drop run as the record that saturates
+       a buffer run pending across four dropped sync markers.
+     - It needs a channel FIFO to hold its hits across the four loads, which
+       is the case of ``tile_cross_channel_first``. ``buffer_wrap_joiners``
+       reaches it at unit level.
+   * - The tile model frees a channel FIFO head only at its stamp plus
+       ``HORIZON`` + 1, not once the sync that ended its epoch is ``HORIZON``
+       old, and it stops with "not modelled" at a fifth place of dropped
+       sync markers, judged by the latest cycle a place's record may be read.
+     - No tile test depends on the earlier release, and no tile test builds
+       a fifth place, so neither has been exercised.
+   * - The tile model no longer predicts a stale record, so no tile test
+       checks a nonzero ``STALE``.
+     - A record is stale only after a fifth place of dropped sync markers.
    * - The tile tests of summaries after dropped sync markers bound each
        summary's arrival by their own figure, a number of packet times past
        ``T + POST + L + PRE + G``.

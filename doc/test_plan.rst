@@ -456,6 +456,28 @@ over those of epoch C. Both summaries must count R3. ``tile_span_resync``
 holds both triggers and sends a fourth sync once R3 is decided, after which
 every summary must count R3 as well.
 
+The ``tile_burst_*`` tests load syncs while a triggered burst leaves the
+root. ``tile_burst_syncs`` sends 1,800 single-sample hits to the eight
+channels in turn, one every 8 cycles, inside the window of one trigger
+(``POST`` = 14,328, so the last hit lies on ``T + POST``). The burst leaves at
+one packet per 360 cycles, and four syncs 20,000 cycles apart, the first
+5,000 cycles after the last hit, load while it does. Every hit must leave
+tagged, the summary must count 1,800, and ``STALE`` must stay 0.
+``tile_burst_syncs_sparse`` spaces the syncs 150,000 cycles apart, and
+``tile_burst_combined`` sends 591 hits with three channel drop runs in
+combined readout and five syncs.
+
+The ``tile_cross_*`` tests hold the root's upstream port at XOFF until its
+buffer is full and a run R3 is pending, then load four more syncs whose
+markers are dropped, so R3 is pending across all four. The first hit after
+the last load must saturate R3 with one RUN_SATURATED report from source 63,
+although its two epoch bits equal R3's. ``tile_cross_one_sync`` drops one
+marker only, and ``tile_cross_channel_run`` lets a channel drop run join the
+saturated run in combined readout, which the summary's drop count shows.
+``tile_cross_channel_first`` raises ``HORIZON`` to 3,400 so that the channel
+run is the first record after the drops. It is a known failure (see Known
+issues).
+
 A sync meets hits in the channel FIFOs only if the root loads it within
 ``HORIZON`` of their edges. The root loads a sync 200 to 400 cycles after
 its commit, and an edge after the commit has no tile time the model can
