@@ -161,10 +161,11 @@ than ``now - L - PRE - G``, because by then every trigger whose window could
 hold it has arrived. All eight trigger slots are compared in parallel. A
 trigger retires, and its summary leaves, once the decided time has passed
 ``T + POST``. For the records still in the buffer we take the current-base
-stamp of the last record that left stage 1 rather than the buffer's own
-oldest stamp. Stream order is time order in the current base, so nothing
-unread is older, and the buffer's two epoch bits cannot say how many syncs
-back its oldest record lies once four or more are pending.
+stamp of the last record that left stage 1, starting from the tile time of
+the reset, and the buffer only tells whether it holds a stamped record.
+Stream order is time order in the current base, so nothing unread is older.
+A stamp from the buffer itself would carry only two epoch bits, which cannot
+say how many syncs back it lies once four or more are pending.
 
 A hit that lies in several windows is tagged with the trigger whose ID is the
 fewest steps (mod 128) after the ID of the oldest trigger still live for it.

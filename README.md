@@ -111,11 +111,11 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | flow-control characters on a saturated link, at e81ec97 | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver, at e81ec97 | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog, at e81ec97 | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels, at 0e02636 | reported | 432,362 (6.46 mm² with both SRAM macros); channel array 189,366, configuration 78,379 (register file 75,841, command pipeline 2,538), merge 55,124, matcher 35,480, router 25,457, link receivers 13,442 and transmitters 8,453 (four each), timing 10,324, packet builder 8,597, hit buffer 4,401, error collector 3,317, top-level glue 22 | `make synth` |
-| setup slack at 64 MHz before layout, slow / fast corner, at 0e02636 | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.565 ns, the matcher's +9.520 ns | `make synth` |
-| hold slack before layout, fast / slow corner, at 0e02636 | not negative | -0.249 ns fast, -0.604 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.024 ns after the flow's hold repair (206 and 215 cells) | `make synth` |
-| gate-level netlist at 8 channels, from X, at 65cb918 | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 342 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
-| layout of the hit buffer (both SRAM macros, 6,953 cells), at 7a2050c | every net routed, 0 DRC, slack not negative at both corners | passes: setup +1.074 / +2.004 ns, hold +0.075 / +0.335 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
+| cells of the chip at 64 channels, at e6ee097 | reported | 433,255 (6.47 mm² with both SRAM macros); channel array 189,303, configuration 78,651 (register file 76,113, command pipeline 2,538), merge 55,124, matcher 34,277, router 25,721, link receivers 13,458 and transmitters 8,439 (four each), timing 10,197, packet builder 8,570, hit buffer 6,168, error collector 3,325, top-level glue 22 | `make synth` |
+| setup slack at 64 MHz before layout, slow / fast corner, at e6ee097 | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.576 ns, the matcher's +10.048 ns | `make synth` |
+| hold slack before layout, fast / slow corner, at e6ee097 | not negative | -0.248 ns fast, -0.601 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.025 ns after the flow's hold repair (183 and 206 cells) | `make synth` |
+| gate-level netlist at 8 channels, from X, at e6ee097 | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 302 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
+| layout of the hit buffer (both SRAM macros, 9,079 cells), at e6ee097 | every net routed, 0 DRC, slack not negative at both corners | passes: setup +0.974 / +1.959 ns, hold +0.026 / +0.254 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), `rst` at depth 1, at 57f211b | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
 | layout of the link receiver (4,850 cells), `rst` at depth 1, at a0b247b | the same | passes: setup +0.491 / +1.784 ns, hold +0.130 / +0.338 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
 | layout of the error collector at 64 channels (3,464 cells), at 3b5b2fd | the same | passes: setup +0.594 / +1.795 ns, hold +0.293 / +0.362 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
@@ -123,7 +123,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the packet builder (11,013 cells), at 3b5b2fd | the same | passes: setup +0.323 / +1.463 ns, hold +0.052 / +0.284 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
 | layout of the router (38,777 cells), at a0b247b | the same | passes: setup +0.159 / +0.507 ns, hold +0.044 / +0.440 ns | `make pnr-unit PNR_UNIT=nbk_router` |
 | layout of the merge at 16 channels (25,405 cells), at 69885a5 | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (42,865 cells), at 7a2050c | the same | passes: setup +1.346 / +2.120 ns, hold +0.021 / +0.485 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the matcher (41,332 cells), at e6ee097 | the same | passes: setup +1.448 / +2.115 ns, hold +0.021 / +0.470 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
 | layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
