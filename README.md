@@ -107,10 +107,10 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 
 | check | required | measured | make target |
 |---|---|---|---|
-| packets per port, nothing else queued, at e81ec97 | one per 360 cycles | 360.0 cycles per packet | `make test T=link_throughput` |
-| flow-control characters on a saturated link, at e81ec97 | under 1% | 0.77% | `make test T=link_throughput` |
-| link delay seen by the receiver, at e81ec97 | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
-| merge throughput under backlog, at e81ec97 | one record per cycle | 1.000 | `make test T=merge_backlog` |
+| packets per port, nothing else queued, at 8a6e2a5 | one per 360 cycles | 360.0 cycles per packet | `make test T=link_throughput` |
+| flow-control characters on a saturated link, at 8a6e2a5 | under 1% | 0.77% | `make test T=link_throughput` |
+| link delay seen by the receiver, at 8a6e2a5 | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
+| merge throughput under backlog, at 8a6e2a5 | one record per cycle | 1.000 | `make test T=merge_backlog` |
 | cells of the chip at 64 channels, at e6ee097 | reported | 433,255 (6.47 mm² with both SRAM macros); channel array 189,303, configuration 78,651 (register file 76,113, command pipeline 2,538), merge 55,124, matcher 34,277, router 25,721, link receivers 13,458 and transmitters 8,439 (four each), timing 10,197, packet builder 8,570, hit buffer 6,168, error collector 3,325, top-level glue 22 | `make synth` |
 | setup slack at 64 MHz before layout, slow / fast corner, at e6ee097 | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.576 ns, the matcher's +10.048 ns | `make synth` |
 | hold slack before layout, fast / slow corner, at e6ee097 | not negative | -0.248 ns fast, -0.601 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.025 ns after the flow's hold repair (183 and 206 cells) | `make synth` |
@@ -128,24 +128,24 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models, recorded at 8acea90 (the models are unchanged since) | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
-| mutants killed, at e81ec97 | 30 of 30, at most 2 waived | 66 of 67 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines, 5 on the places of dropped sync markers | `make mutants` |
-| line and branch coverage of `rtl/`, whole suite, at e81ec97 | 90% each | 99.2% of lines (1,654 of 1,667), 99.0% of branches (891 of 900) | `make coverage` |
-| test-plan cover points, whole suite, each covergroup instance counting its own values, at e81ec97 | every point reached or excluded with a reason | 112 of 112 reached, none excluded | `make coverage` |
-| router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover, at e81ec97 | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
-| router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset, at e81ec97 | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
-| router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker, at e81ec97 | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
-| router exactly once and in order with `MODE.delta` free, at e81ec97 | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
-| merge output order and release rule, at e81ec97 | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
-| matcher emits each hit once, lowest matching ID, at e81ec97 | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync, the count of dropped sync markers on each record free); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
+| mutants killed, at 8a6e2a5 | 30 of 30, at most 2 waived | 71 of 72 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines, 10 on the places of dropped sync markers, the running sum of sync jumps and the read floor | `make mutants` |
+| line and branch coverage of `rtl/`, whole suite, at 8a6e2a5 | 90% each | 99.5% of lines (1,633 of 1,642), 99.1% of branches (884 of 892) | `make coverage` |
+| test-plan cover points, whole suite, each covergroup instance counting its own values, at 8a6e2a5 | every point reached or excluded with a reason | 118 of 119 reached, one excluded with its reason (the STALE_EPOCH error class, see Known issues) | `make coverage` |
+| router exactly once and in order per source, FIFO-head progress, under XOFF and XON, route change and failover, at 8a6e2a5 | proved at small sizes | full proof by k-induction (4-packet FIFOs, XOFF at 2, XON at 1); covers reach a full FIFO, XOFF, XON, a route change and a failover | `make formal` |
+| router at a soft link reset: nothing leaves a port's data FIFO or goes out on that port while it is in reset, at 8a6e2a5 | proved | full proof with every input free; covers reach a grant to that FIFO in the first cycle of its port's reset | `make formal` |
+| router port with loss markers: no marker into a full data FIFO, no write without room, counts added only to a stored unread marker, at 8a6e2a5 | proved | full proof by k-induction with every input free (4-packet FIFO) | `make formal` |
+| router exactly once and in order with `MODE.delta` free, at 8a6e2a5 | proved at small sizes | bounded to depth 12, with one late start after XOFF and no relock (see Known issues) | `make formal` |
+| merge output order and release rule, at 8a6e2a5 | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
+| matcher emits each hit once, lowest matching ID, at 8a6e2a5 | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync, the count and jump sum of dropped sync markers on each record free); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught, at 656c53c | every one | 8 of 8 | `make formal-faults` |
-| CI on an 8-core machine, at e81ec97 | under 30 minutes, under 10,000 s of processor time | 1,610 s (26.8 minutes) and 11,595 s of processor time on a fresh clone with an empty HOME, alone on the machine; 249 passed, 0 failed, 2 known failures (XFAIL). Misses the processor-time budget (see Known issues). Later commits change only the README and the documents | `.ci/run` (`make ci`) |
+| CI on an 8-core machine, at 8a6e2a5 | under 30 minutes, under 10,000 s of processor time | 1,684 s (28.1 minutes) and 12,199 s of processor time on a fresh clone with an empty HOME, alone on the machine; 275 passed, 0 failed, 1 known failure (XFAIL). Misses the processor-time budget (see Known issues). Later commits change only the README and the documents | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
-| time-stamp alignment, 2 x 2 tile (8 channels a chip), at e81ec97 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
+| time-stamp alignment, 2 x 2 tile (8 channels a chip), at 8a6e2a5 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 387 to 393 s of processor time a run | `make align-target` |
 | time-stamp alignment, 2 x 10 tile, ten-hop route, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 654 to 713 s of processor time a run | `make align-target` |
-| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing, at 7a600d9 | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), 1,552 s of processor time; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
-| records per hit packet on the root port, the same run with `MODE.delta` on, at 7a600d9 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
-| 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31, at 65cb918 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 488 to 616 s of processor time a run | `make burst-target` |
+| root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing, at c619e06 | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), 1,281 s of processor time; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
+| records per hit packet on the root port, the same run with `MODE.delta` on, at c619e06 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
+| 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31, at c619e06 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 466 to 505 s of processor time a run | `make burst-target` |
 | route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at 7a600d9 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
 | failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at 7a600d9 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
 | receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at 7a600d9 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
