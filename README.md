@@ -141,15 +141,15 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | CI on an 8-core machine, at 8a6e2a5 | under 30 minutes, under 10,000 s of processor time | 1,684 s (28.1 minutes) and 12,199 s of processor time on a fresh clone with an empty HOME, alone on the machine; 275 passed, 0 failed, 1 known failure (XFAIL). Misses the processor-time budget (see Known issues). Later commits change only the README and the documents | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip), at 8a6e2a5 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
-| time-stamp alignment, 4 x 4 tile, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 387 to 393 s of processor time a run | `make align-target` |
-| time-stamp alignment, 2 x 10 tile, ten-hop route, at 2531c2a | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 654 to 713 s of processor time a run | `make align-target` |
+| time-stamp alignment, 4 x 4 tile, at c619e06 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 355 to 388 s of processor time a run | `make align-target` |
+| time-stamp alignment, 2 x 10 tile, ten-hop route, at c619e06 | 0 ticks over 50 draws | 0 ticks on all 20 chips in every one of 50 draws (five runs of ten, seeds 12 to 16), deepest chip at 10 hops, 8 channels a chip, 620 to 669 s of processor time a run | `make align-target` |
 | root port, every chip of a 4 x 4 tile (8 channels a chip) overflowing, at c619e06 | at least 97% of line capacity, at least 90% of its packets hits | 99.25% of line capacity (397 packets in 36,000 line bits), hits 96.98% of its packets (385 hits, 12 error reports), 1,281 s of processor time; the drained root and deepest chips delivered 3 buffer runs each (over 1,576 and 1,562 hits), matching the model, `BUF_DROPS` and their reports | `make throughput-target` |
 | records per hit packet on the root port, the same run with `MODE.delta` on, at c619e06 | reported, packet rate as above | 1.958 (754 hit records in 385 hit packets), root port at 99.25% of line capacity, hits 96.98% of its packets | `make throughput-target` (`tile_throughput_delta_target`) |
 | 1,800-hit burst into the root chip and into the deepest chip in triggered mode, seeds 22 to 31, at c619e06 | nothing lost, summary counts exact | 20 of 20 runs lose nothing, 1,800 of 1,800 hits tagged and a summary count of 1,800 in each, 466 to 505 s of processor time a run | `make burst-target` |
-| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at 7a600d9 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
-| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at 7a600d9 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
-| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at 7a600d9 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
-| 19-hop route on the 2 x 10 tile at the reset hop limit (31), at 7a600d9 | every packet delivered, a looping route killed and counted | passes: every chip's records matched, 5 hop kills predicted and counted, 438 s of processor time | `make route-target` (`tile_long_route`) |
+| route change with packets in flight on the old and the new upstream port, all chips streaming, 4 x 4 tile, at c619e06 | nothing lost, duplicated or reordered from any source, no command executed twice | passes, 447 replies for 447 commands, counters unmoved | `make route-target` (`tile_route_change_4x4`) |
+| failover by a cut upstream link in mid-traffic and with the subtree saturating, 4 x 4 tile, at c619e06 | only packets on the cut line lost, and counted | passes, 305 replies for 305 commands; the chip held the parent's XOFF at the cut, 3 packets started on the dead line, the only losses the test allowed | `make route-target` (`tile_failover_4x4`) |
+| receive-phase re-pick between probe and sync, relock then probe then sync, 4 x 4 tile, at c619e06 | 0 ticks on every chip | passes, every chip's records matched at the model's stamps | `make route-target` (`tile_repick_relock_4x4`) |
+| 19-hop route on the 2 x 10 tile at the reset hop limit (31), at c619e06 | every packet delivered, a looping route killed and counted | passes: every chip's records matched, 5 hop kills predicted and counted, 437 s of processor time | `make route-target` (`tile_long_route`) |
 
 ## Documents
 
