@@ -63,7 +63,9 @@ export CORNERS = slow fast
 # Floorplan
 # The two hit buffer macros sit side by side under the top edge with their
 # pins facing down into the logic, so no pin is placed on the top edge.
-# Units without macros are sized by utilization.
+# Units without macros are sized by utilization, apart from the reset
+# synchronizer, whose two flops would give a core far below the 100 um that
+# the power ring needs.
 ifeq ($(NBK_TOP),nbk_chip)
 export DIE_AREA = 0 0 1760 900
 export CORE_AREA = 20 20 1740 880
@@ -72,6 +74,9 @@ else ifeq ($(NBK_TOP),nbk_hit_buffer)
 export DIE_AREA = 0 0 1760 600
 export CORE_AREA = 20 20 1740 580
 export NBK_SRAM_Y = 226.8
+else ifeq ($(NBK_TOP),nbk_reset_sync)
+export DIE_AREA = 0 0 140 140
+export CORE_AREA = 20 20 120 120
 else
 export CORE_UTILIZATION = 35
 export CORE_MARGIN = 20

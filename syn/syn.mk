@@ -119,7 +119,7 @@ unit-ports: flow-tools
 # 64.
 
 PNR_UNITS ?= nbk_hit_buffer nbk_channel_array nbk_merge nbk_matcher nbk_packet_builder \
-  nbk_router nbk_link_rx nbk_link_tx nbk_timing nbk_error_collect nbk_config
+  nbk_router nbk_link_rx nbk_link_tx nbk_timing nbk_error_collect nbk_config nbk_reset_sync
 PNR_REDUCED ?= nbk_channel_array:8 nbk_merge:16 nbk_config:8
 
 pnr: flow-tools
