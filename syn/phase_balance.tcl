@@ -5,6 +5,34 @@
 # phase would sample early by the difference. A chain of buffers at each
 # phase pin adds that difference, as measured at the channels' sampling
 # flops, one buffer at a time until the next one would overshoot.
+#
+# The platform's wire resistance for placement estimates is several times
+# that of the kit's extraction rules. The long wires of the clk tree took
+# about 0.35 ns more in that estimate than after routing, while the short
+# chains took the same, so every phase sampled late by that much. We
+# therefore time the balance with the extraction rules' resistance on clock
+# wires, and put the platform's value back afterwards.
+
+# Resistance of Metal3 in the extraction rules, the first figure of its
+# RESOVER table, in kOhm per um like set_wire_rc. Clock nets are routed on
+# Metal2 and Metal3, which have the same resistance there.
+proc nbk_rules_clock_resistance {} {
+  if {![info exists ::env(RCX_RULES)] || ![file readable $::env(RCX_RULES)]} {
+    error "phase balance: no extraction rules (RCX_RULES)"
+  }
+  set file [open $::env(RCX_RULES)]
+  set lines [split [read $file] "\n"]
+  close $file
+  set start [lsearch -exact $lines "Metal 3 RESOVER 0"]
+  if {$start < 0} {
+    error "phase balance: no Metal3 resistance in $::env(RCX_RULES)"
+  }
+  set resistance [lindex [lindex $lines [expr {$start + 2}]] 3]
+  if {![string is double -strict $resistance] || $resistance <= 0.0} {
+    error "phase balance: Metal3 resistance '$resistance' in $::env(RCX_RULES)"
+  }
+  return $resistance
+}
 
 proc nbk_phase_sampling_pins {phase} {
   if {$phase == 0} {
@@ -42,6 +70,17 @@ proc nbk_phase_latency {phase} {
 set nbk_phase_ports [get_ports -quiet {clk_phase[*]}]
 if {[llength $nbk_phase_ports] > 0} {
   set nbk_block [ord::get_db_block]
+
+  # Clock wire RC in set_wire_rc units, so that it can be put back
+  set scene [sta::cmd_scene]
+  set per_um [sta::distance_sta_ui 1.0]
+  set platform_resistance [expr {[sta::resistance_sta_ui [est::wire_clk_resistance $scene]] / $per_um}]
+  set platform_capacitance [expr {[sta::capacitance_sta_ui [est::wire_clk_capacitance $scene]] / $per_um}]
+  set rules_resistance [nbk_rules_clock_resistance]
+  puts "phase balance: clock wire resistance [format %.3g $rules_resistance] from the extraction rules,\
+    [format %.3g $platform_resistance] in the platform"
+  set_wire_rc -clock -resistance $rules_resistance -capacitance $platform_capacitance
+
   estimate_parasitics -placement
   set target [nbk_phase_latency 0]
   puts "phase balance: clk arrives at the phase 0 sampling flops after [format %.3f $target] ns"
@@ -77,4 +116,7 @@ if {[llength $nbk_phase_ports] > 0} {
   for {set phase 0} {$phase <= 3} {incr phase} {
     puts "phase balance: phase $phase mean latency [format %.3f [nbk_phase_latency $phase]] ns"
   }
+
+  set_wire_rc -clock -resistance $platform_resistance -capacitance $platform_capacitance
+  estimate_parasitics -placement
 }
