@@ -733,7 +733,10 @@ past 40,000 cells, so we lay it out unit by unit. The channel array, the
 merge and the configuration unit take ``NUM_CHANNELS`` and are laid out at
 8, 16 and 8 channels. At these sizes each stays near or under 40,000 cells
 and keeps its per-channel structure, and the merge keeps a tree of four
-levels. Every other unit is laid out at full size. ``make synth`` times the
+levels. Every other unit is laid out at full size, the reset synchronizer
+on a fixed die 140 um square because its two flops would give a core below
+the 100 um that the power ring needs. The 22 cells of top-level glue between
+the units are not laid out. ``make synth`` times the
 whole chip before layout, on an ideal clock with the library's wire-load
 estimates, after ``repair_design`` has buffered it, and each corner on its
 own copy of the netlist.
@@ -772,6 +775,19 @@ common 0.2 ns. Their flops drive outputs straight to the ports
 ``run_saturated_event`` and ``m_head_data`` in the channel array), and their
 routed layouts fell short of the hold budget at the fast corner with the
 common margin.
+
+CTS builds the tree of each phase clock on its own, and a phase tree of a
+few dozen sampling flops has far less insertion delay than the tree of
+``clk``. After CTS a chain of buffers is therefore put at each phase pin of
+the channel array, one buffer at a time, until the mean arrival at that
+phase's sampling flops meets the mean arrival of ``clk`` at the phase-0
+flops. These arrivals are estimated from placement, with the resistance of
+clock wires taken from the kit's extraction rules (0.44 ohm/um on Metal2 to
+Metal5) instead of the platform's estimate (2.49 ohm/um). With the
+platform's figure the long wires of the ``clk`` tree came out about 0.35 ns
+slower than after routing, while the short chains came out the same, so
+every phase sampled that much late and the slow corner missed the spread
+budget.
 
 Verification
 ------------

@@ -31,10 +31,12 @@ test reaches.
      - Each mutant copy kept its built bench, about 230 MB a row. The
        script now deletes it after the row's run, and the later eight-core
        run passed every row.
-   * - The whole chip has not been laid out.
+   * - The whole chip has not been laid out, and the 22 cells of top-level
+       glue between the units are in no layout.
      - At 64 channels it is far past 40,000 cells, so ``make pnr`` lays it
        out unit by unit, with the channel array, the merge and the
-       configuration unit at 8, 16 and 8 channels.
+       configuration unit at 8, 16 and 8 channels. The glue is budgeted as
+       one unit of depth in the port delays.
    * - The chip at 64 channels is timed only before layout, on an ideal clock
        with the library's wire-load estimates (``make synth``).
      - The whole chip has not been laid out.
@@ -43,24 +45,12 @@ test reaches.
      - Each unit is laid out alone and sees its neighbours only through
        those budgets, and 39 unit outputs are not driven from a flop
        (``make unit-ports``).
-   * - The channel array misses its budget on the spread of sampling
-       instants at the slow corner: 437.1 ps in channel 7 against 390 ps
-       (143.3 ps at the fast corner), so ``make pnr-unit
-       PNR_UNIT=nbk_channel_array`` fails. A second layout with the bound on
-       ``disc`` cut from 0.6 to 0.45 ns gave 430.6 ps, with 7 of 8 channels
-       over the budget, and was not kept.
-     - The cause is on the clock side. Phase 0 reaches its flops about
-       350 ps before phases 1 to 3 in every channel, while ``disc`` differs
-       by at most 0.6 ps between a channel's four flops. The phase balance
-       sizes its buffer chains after CTS on placement-estimated parasitics,
-       which put the ``clk`` tree about 370 ps later than it is after
-       routing, most of it at the root buffer. Sizing the chains on
-       global-route parasitics has not been tried.
    * - The phase spread is known only for the channel array laid out alone
        at 8 channels, and the DLL's own phase error is not in the figure.
      - In the whole chip the tree of ``clk`` spans every unit, while the
-       buffer chains are sized after CTS of the unit. The constraints give
-       the phases no source latency.
+       buffer chains are sized after CTS of the unit, on placement
+       estimates with the extraction rules' wire resistance. The
+       constraints give the phases no source latency.
    * - The worst setup path before layout is the phase-3 crossing into
        ``clk`` in every channel (+3.225 ns at the slow corner, ``make
        synth``), and the skew of the phase trees against ``clk`` comes out
