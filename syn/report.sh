@@ -44,6 +44,26 @@ slack_check() {
   fi
 }
 
+# Constraint counts, the same at both corners. A count other than 0 fails
+# the layout, never the synthesis report.
+constraint_keys="inputs_without_min_delay inputs_without_max_delay outputs_without_min_delay
+  outputs_without_max_delay unclocked_registers unconstrained_endpoints disc_flops_unbounded"
+
+constraint_value() {
+  local value
+  value=$(timing_value "$slow" "$1")
+  [ "$value" = "$(timing_value "$fast" "$1")" ] && echo "$value"
+}
+
+constraint_check() {
+  local value
+  value=$(constraint_value "$1")
+  if [[ "$value" =~ $number ]] && [ "$value" != 0 ]; then
+    echo "$1 is $value, not 0"
+    [ "$mode" = pnr ] && status=1
+  fi
+}
+
 # Phase spread of one corner from syn/phase_spread.tcl. Every channel has a
 # row of sampling instants, of clock arrivals and of disc delays, rounded to
 # 0.1 ps. Each sampling instant must be its clock arrival less its delay, and
@@ -200,16 +220,23 @@ else
   for size in die_width_um die_height_um core_width_um core_height_um routed_nets; do
     figure "$size" "$(timing_value "$slow" $size)"
   done
+  parasitics=$(constraint_value nets_without_parasitics)
   figure "unrouted_nets" "$unrouted"
+  figure "nets_without_parasitics" "$parasitics"
   figure "route_drc_violations" "$drc"
   figure "flow_seconds" "$(awk '$2 == "flow_seconds" { print $3 }' "${5:-}" 2>/dev/null)"
   [ "${drc:-1}" = 0 ] || status=1
   [ "${unrouted:-1}" = 0 ] || status=1
+  [ "${parasitics:-1}" = 0 ] || status=1
 fi
 figure "setup_slack_slow_ns" "$setup_slow"
 figure "hold_slack_fast_ns" "$hold_fast"
 figure "setup_slack_fast_ns" "$setup_fast"
 figure "hold_slack_slow_ns" "$hold_slow"
+for key in $constraint_keys; do
+  figure "$key" "$(constraint_value "$key")"
+done
+figure "disc_flops_bounded" "$(constraint_value disc_flops_bounded)"
 if [ -n "$spread_slow" ]; then
   figure "sampling_spread_slow_ps" "$(timing_value "$spread_slow" sampling_spread_worst_ps)"
   figure "sampling_spread_fast_ps" "$(timing_value "$spread_fast" sampling_spread_worst_ps)"
@@ -231,6 +258,9 @@ slack_check "setup slack at slow" "$setup_slow"
 slack_check "hold slack at fast" "$hold_fast"
 slack_check "setup slack at fast" "$setup_fast"
 slack_check "hold slack at slow" "$hold_slow"
+for key in $constraint_keys; do
+  constraint_check "$key"
+done
 if [ "$mode" = synth ]; then
   slack_check "hold slack at fast after hold repair" "$(timing_value "$fast" hold_slack_repaired)"
   slack_check "hold slack at slow after hold repair" "$(timing_value "$slow" hold_slack_repaired)"

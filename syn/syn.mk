@@ -5,7 +5,8 @@
 #                    build/syn
 #   make unit-ports  unit outputs not driven from a flop, checked against
 #                    the port table of syn/constraint.sdc
-#   make pnr         layout of each unit in PNR_UNITS, one after the other;
+#   make pnr         layout of each unit in PNR_UNITS, one after the other
+#                    or N side by side with -jN, and a verdict for each;
 #                    make pnr-unit PNR_UNIT=<unit> lays out one
 #   make pnr-phase-spread PNR_UNIT=nbk_channel_array
 #                    spread of the four sampling instants of each channel
@@ -122,13 +123,26 @@ PNR_UNITS ?= nbk_hit_buffer nbk_channel_array nbk_merge nbk_matcher nbk_packet_b
   nbk_router nbk_link_rx nbk_link_tx nbk_timing nbk_error_collect nbk_config nbk_reset_sync
 PNR_REDUCED ?= nbk_channel_array:8 nbk_merge:16 nbk_config:8
 
+# make -jN pnr lays out N units side by side, each on PNR_CORES threads.
+# Each unit leaves its verdict in its work folder, and a unit whose run
+# stops before that counts as failed in the summary.
+PNR_VERDICTS = $(PNR_UNITS:%=$(PNR_DIR)/%/verdict.txt)
+
 pnr: flow-tools
+	@rm -f $(PNR_VERDICTS)
+	@$(MAKE) --no-print-directory $(PNR_UNITS:%=pnr-unit-%)
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	  verdict=$$(cat $(PNR_DIR)/$$unit/verdict.txt 2>/dev/null); \
+	  [ "$$verdict" = passed ] || { verdict=FAILED; status=1; }; \
+	  printf 'pnr: %-20s %s\n' $$unit $$verdict; \
 	done; \
-	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; fi; \
 	exit $$status
+
+.PHONY: $(PNR_UNITS:%=pnr-unit-%)
+$(PNR_UNITS:%=pnr-unit-%): pnr-unit-%:
+	@if $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*; then verdict=passed; else verdict=FAILED; fi; \
+	mkdir -p $(PNR_DIR)/$* && echo $$verdict > $(PNR_DIR)/$*/verdict.txt
 
 PNR_UNIT ?= nbk_hit_buffer
 PNR_UNIT_WORK = $(PNR_DIR)/$(PNR_UNIT)
@@ -152,10 +166,14 @@ pnr-unit: flow-tools
 	@$(MAKE) --no-print-directory pnr-check PNR_UNIT=$(PNR_UNIT)
 
 # Routed unit at both corners: every net routed, no router DRC violation,
-# no negative slack, and in the units of PHASE_SPREAD_UNITS the spread of
-# each channel's sampling instants within its budget. PNR_CHECK_SDC=syn/constraint.sdc
-# times a finished layout against constraints changed since it ran.
-PNR_CHECK_SDC ?= $(PNR_RESULTS)/6_final.sdc
+# min and max delays on every port, no unclocked register or unconstrained
+# endpoint, no negative slack, and in the units of PHASE_SPREAD_UNITS the
+# spread of each channel's sampling instants within its budget. The layout
+# is timed against the snapshot of syn/constraint.sdc that it was made from,
+# not the flow's rewritten 6_final.sdc, whose exceptions name the cells that
+# matched at the floorplan. PNR_CHECK_SDC=syn/constraint.sdc times a
+# finished layout against constraints changed since it ran.
+PNR_CHECK_SDC ?= $(PNR_UNIT_TREE)/syn/constraint.sdc
 PHASE_SPREAD_UNITS = nbk_channel_array
 PHASE_SPREAD_FILES = $(PNR_UNIT_WORK)/phase_spread_slow.txt $(PNR_UNIT_WORK)/phase_spread_fast.txt
 
