@@ -32,8 +32,10 @@ OPENROAD ?= openroad
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-# Yosys's ABC can hang with a long TMPDIR
-ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+# Yosys's ABC can hang with a long TMPDIR. The flow's own makefile runs its
+# steps one at a time, because under make -jN pnr it took the jobserver and
+# stopped on a missing floorplan file.
+ORFS = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 
 PLATFORM_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib
 SRAM_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist
