@@ -121,11 +121,12 @@ unit-ports: flow-tools
 # channels and are laid out at the channel count given there, the others at
 # 64.
 
-PNR_UNITS ?= nbk_hit_buffer nbk_channel_array nbk_merge nbk_matcher nbk_packet_builder \
-  nbk_router nbk_link_rx nbk_link_tx nbk_timing nbk_error_collect nbk_config nbk_reset_sync
+PNR_UNITS ?= nbk_config nbk_matcher nbk_channel_array nbk_router nbk_packet_builder nbk_merge \
+  nbk_hit_buffer nbk_timing nbk_link_tx nbk_link_rx nbk_error_collect nbk_reset_sync
 PNR_REDUCED ?= nbk_channel_array:8 nbk_merge:16 nbk_config:8
 
-# make -jN pnr lays out N units side by side, each on PNR_CORES threads.
+# make -jN pnr lays out N units side by side, each on PNR_CORES threads,
+# the longest first.
 # Each unit leaves its verdict in its work folder, and a unit whose run
 # stops before that counts as failed in the summary.
 PNR_VERDICTS = $(PNR_UNITS:%=$(PNR_DIR)/%/verdict.txt)

@@ -81,11 +81,23 @@ packages and runs `make ci`.
 | `make model` | Rumur on `model/*.m` (outside CI) |
 | `make align-target`, `make throughput-target`, `make burst-target`, `make route-target` | the target runs on the 4 x 4 and 2 x 10 tiles (outside CI) |
 | `make synth`, `make unit-ports` | synthesis and timing of the chip at 64 channels, and the check of the constraints' port table against the RTL (outside CI) |
-| `make pnr`, `make pnr-unit PNR_UNIT=<unit>`, `make pnr-phase-spread PNR_UNIT=nbk_channel_array` | unit-by-unit layout, and the phase spread of a finished layout (outside CI) |
+| `make pnr`, `make pnr-unit PNR_UNIT=<unit>`, `make pnr-phase-spread PNR_UNIT=nbk_channel_array` | unit-by-unit layout with a verdict per unit (`make -jN pnr` lays out N units side by side), one unit, and the phase spread of a finished layout (outside CI) |
 | `make gl-sim`, `make gl-sim-rtl` | the gate-level test on the synthesized 8-channel netlist, and the same test on the RTL (outside CI) |
 
 The shipped build is `rtl/nbk_chip.f`. Software sees the block through
 `include/nbk_regs.h`.
+
+The chip at 64 channels is 433,255 cells, so `make pnr` lays out each of
+the twelve units of `nbk_chip` alone, from one `syn/config.mk` and one
+`syn/constraint.sdc`, in which a unit sees its neighbours through port
+budgets. The channel array, the merge and the configuration unit are laid
+out at 8, 16 and 8 channels, every other unit at full size. The 22 cells of
+top-level glue between the units are in no layout. A unit passes when every
+net is routed and annotated, the detailed router leaves no DRC violation,
+every port has its own minimum and maximum delay, no register is unclocked
+and no endpoint unconstrained, and setup and hold slack are not negative at
+the slow and fast corners. The channel array must also keep each channel's
+sampling spread within 390 ps.
 
 ## Tools
 
@@ -115,18 +127,20 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | setup slack at 64 MHz before layout, slow / fast corner, at e6ee097 | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.576 ns, the matcher's +10.048 ns | `make synth` |
 | hold slack before layout, fast / slow corner, at e6ee097 | not negative | -0.248 ns fast, -0.601 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.025 ns after the flow's hold repair (183 and 206 cells) | `make synth` |
 | gate-level netlist at 8 channels, from X, at e6ee097 | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 302 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
-| layout of the hit buffer (both SRAM macros, 9,079 cells), at e6ee097 | every net routed, 0 DRC, slack not negative at both corners | passes: setup +0.974 / +1.959 ns, hold +0.026 / +0.254 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
-| layout of the link transmitter (3,083 cells), `rst` at depth 1, at 57f211b | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
-| layout of the link receiver (4,850 cells), `rst` at depth 1, at a0b247b | the same | passes: setup +0.491 / +1.784 ns, hold +0.130 / +0.338 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
-| layout of the error collector at 64 channels (3,464 cells), at 3b5b2fd | the same | passes: setup +0.594 / +1.795 ns, hold +0.293 / +0.362 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
-| layout of the timing unit (14,415 cells), at a0b247b | the same | passes: setup +0.403 / +1.711 ns, hold +0.186 / +0.599 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
-| layout of the packet builder (11,013 cells), at 3b5b2fd | the same | passes: setup +0.323 / +1.463 ns, hold +0.052 / +0.284 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
-| layout of the router (38,777 cells), at a0b247b | the same | passes: setup +0.159 / +0.507 ns, hold +0.044 / +0.440 ns | `make pnr-unit PNR_UNIT=nbk_router` |
-| layout of the merge at 16 channels (25,405 cells), at 69885a5 | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
-| layout of the matcher (41,332 cells), at e6ee097 | the same | passes: setup +1.448 / +2.115 ns, hold +0.021 / +0.470 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
-| layout of the configuration unit at 8 channels (48,731 cells), at b713c0b | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
-| layout of the channel array at 8 channels with the phase clocks (37,430 cells), at 5a0b65c | every net routed, 0 DRC, slack not negative at both corners, sampling-instant spread within its budget | misses on the spread below: every net routed, 0 DRC, setup +0.192 / +0.436 ns (the bound on `disc`), hold +0.039 / +0.644 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
-| spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at 5a0b65c | within 390 ps at both corners | misses: 437.1 ps slow, 143.3 ps fast (channel 7 at both); the delay of `disc` varies by at most 0.6 ps within a channel, and phases 1 to 3 reach their flops about 350 ps after phase 0 at the slow corner. A second layout with a tighter bound on `disc` gave 430.6 ps (see Known issues) | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
+| layout of all twelve units, each alone, at 5af48fe (channel array at f8cf016), checked again at 967652f | every net routed with parasitics, 0 DRC, min and max delays on every port, no unclocked register or unconstrained endpoint, slack not negative at both corners | twelve of twelve pass, rows below | `make pnr` |
+| layout of the hit buffer (both SRAM macros, 9,079 cells) | the same | passes: setup +0.974 / +1.959 ns, hold +0.026 / +0.254 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
+| layout of the link transmitter (3,083 cells), `rst` at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
+| layout of the link receiver (4,850 cells), `rst` at depth 1 | the same | passes: setup +0.491 / +1.784 ns, hold +0.130 / +0.338 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
+| layout of the error collector at 64 channels (3,464 cells) | the same | passes: setup +0.594 / +1.795 ns, hold +0.293 / +0.362 ns | `make pnr-unit PNR_UNIT=nbk_error_collect` |
+| layout of the timing unit (14,415 cells) | the same | passes: setup +0.403 / +1.711 ns, hold +0.186 / +0.599 ns | `make pnr-unit PNR_UNIT=nbk_timing` |
+| layout of the packet builder (11,013 cells) | the same | passes: setup +0.323 / +1.463 ns, hold +0.052 / +0.284 ns | `make pnr-unit PNR_UNIT=nbk_packet_builder` |
+| layout of the router (38,777 cells) | the same | passes: setup +0.159 / +0.507 ns, hold +0.044 / +0.440 ns | `make pnr-unit PNR_UNIT=nbk_router` |
+| layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
+| layout of the matcher (41,332 cells) | the same | passes: setup +1.448 / +2.115 ns, hold +0.021 / +0.470 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
+| layout of the configuration unit at 8 channels (48,731 cells) | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
+| layout of the reset synchronizer (12 cells, fixed 140 um die), at 967652f | the same | passes: setup +0.846 / +1.940 ns, hold +0.255 / +0.849 ns | `make pnr-unit PNR_UNIT=nbk_reset_sync` |
+| layout of the channel array at 8 channels with the phase clocks (37,421 cells) | the same, and sampling-instant spread within its budget | passes: setup +0.191 / +0.435 ns (the bound on `disc`), hold +0.040 / +0.613 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
+| spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at f8cf016 | within 390 ps at both corners | passes: 38.5 ps slow (channel 7), 85.4 ps fast (channel 3); before the phase balance took the extraction rules' wire resistance, 437.1 ps slow | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models, recorded at 8acea90 (the models are unchanged since) | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
 | mutants killed, at 8a6e2a5 | 30 of 30, at most 2 waived | 71 of 72 rows killed by their tests' own checks, one waived as equivalent (M059, see Known issues); 28 of them on fine-time and delta-coding lines, 10 on the places of dropped sync markers, the running sum of sync jumps and the read floor | `make mutants` |
 | line and branch coverage of `rtl/`, whole suite, at 8a6e2a5 | 90% each | 99.5% of lines (1,633 of 1,642), 99.1% of branches (884 of 892) | `make coverage` |
