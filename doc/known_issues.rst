@@ -45,6 +45,14 @@ test reaches.
      - Each unit is laid out alone and sees its neighbours only through
        those budgets, and 39 unit outputs are not driven from a flop
        (``make unit-ports``).
+   * - The phase balance estimates every clock wire with one resistance,
+       that of Metal2 to Metal5 in the kit's extraction rules, and balances
+       the mean arrivals at the slow corner only. At the fast corner the
+       phases reach their flops about 80 ps before ``clk`` (85.4 ps spread,
+       ``make pnr-unit PNR_UNIT=nbk_channel_array``).
+     - The clock trees of the channel array are routed on Metal2 and Metal3.
+       A clock wire on TopMetal1 or TopMetal2 would be estimated too slow,
+       and wire capacitance keeps the platform's figure.
    * - The phase spread is known only for the channel array laid out alone
        at 8 channels, and the DLL's own phase error is not in the figure.
      - In the whole chip the tree of ``clk`` spans every unit, while the
