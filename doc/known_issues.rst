@@ -53,6 +53,22 @@ test reaches.
      - The clock trees of the channel array are routed on Metal2 and Metal3.
        A clock wire on TopMetal1 or TopMetal2 would be estimated too slow,
        and wire capacitance keeps the platform's figure.
+   * - The layout check counts DRC violations from the detailed router,
+       before fill cells are placed, and runs no DRC on the final database.
+     - The requirement is no router DRC violation. One check of the final
+       database of the link transmitter with the router's own DRC engine
+       found none.
+   * - The channel array laid out at 2 channels stops in clock-tree
+       synthesis when hold repair reaches its buffer limit (RSZ-0060 after
+       1,667 buffers).
+     - ``make pnr`` lays it out at 8 channels, where it completes. The cause
+       at 2 channels was not looked into.
+   * - The constraints' lists of synchronizer first stages and sampling flops
+       are found by instance name and also take in the tie cells named after
+       those flops.
+     - The exceptions on tie cells have no effect. The layout check finds
+       the sampling flops from ``disc`` through the netlist and requires a
+       max-delay path to each (32 at 8 channels, 256 in ``make synth``).
    * - The phase spread is known only for the channel array laid out alone
        at 8 channels, and the DLL's own phase error is not in the figure.
      - In the whole chip the tree of ``clk`` spans every unit, while the
