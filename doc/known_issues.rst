@@ -551,6 +551,12 @@ test reaches.
      - With ``MODE.delta`` free and the original environment, bmc fails at
        step 6, where a marker takes the slot of a packet that reserved a
        command slot while its port was upstream.
+   * - The bounded proof ``router_once_delta`` is the slowest task of
+       ``make formal``: 543 s of processor time and 871 s of wall clock
+       beside the tests on eight cores. Beside three layouts it ran past the
+       old limit of 900 s and failed once.
+     - Each task now has 2,400 s (``FORMAL_TIMEOUT``). A task that runs out
+       of time still fails, and the depth of the proof is unchanged.
    * - ``router_link`` and the router property bench keep ``MODE.delta`` at
        0.
      - Their flush-marker and property checks assume release behaviour.

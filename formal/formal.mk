@@ -4,11 +4,13 @@
 # reports PASS within FORMAL_TIMEOUT seconds. A prove run is reported as a
 # full proof, a bmc run with the depth its .sby states. A cover task fails
 # when any cover statement is not reached within its depth. Two runs go at
-# a time. CI runs the proofs beside the tests, where a run takes about three
-# times as long as on an idle machine, so each task is allowed 15 minutes.
+# a time. CI runs the proofs beside the tests, where a run takes up to three
+# times as long as on an idle machine. The bounded router_once_delta proof
+# took 543 s of processor time and 871 s of wall clock there on eight cores,
+# so each task is allowed 40 minutes, which leaves room on two cores.
 
 SBY ?= sby
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 2400
 FORMAL_JOBS ?= 2
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
