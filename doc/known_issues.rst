@@ -15,17 +15,17 @@ test reaches.
        are not built.
      - They are later work. Fine time and delta-coded stamps are the parts
        of it in this tree.
-   * - CI used 12,199 s of processor time on eight cores (``.ci/run``),
-       over the budget of 10,000 s. It took 1,684 s of wall clock.
-     - Tests and coverage took 10,050 s, mutants 1,724 s and the proofs
-       406 s. The tests of syncs during a burst and of runs crossed by
-       dropped sync markers added about 1,000 s to tests and coverage (seven
-       tile tests at 40 to 150 s each, and two matcher tests at about 115 s
-       each under coverage). No reduction of the suite was tried.
+   * - CI used 16,116 s of processor time and 2,211 s of wall clock on
+       eight cores (``.ci/run``), over the budgets of 10,000 s and
+       30 minutes.
+     - Tests and coverage took 13,107 s, mutants 2,279 s and the proofs
+       698 s. The suite and the RTL are those of the last measurement
+       (12,199 s and 1,684 s), which this machine ran about 30 % slower.
+       No reduction of the suite was tried.
    * - CI on two cores was not measured to its end, and not at all on the
-       current suite. At 12,199 s of processor time it may come near the
-       limit of 120 minutes there (about 102 minutes on two cores with
-       nothing lost to waiting). The tests and coverage of an earlier suite passed in
+       current suite. At 16,116 s of processor time it would take about
+       134 minutes on two cores with nothing lost to waiting, over the
+       limit of 120 minutes. The tests and coverage of an earlier suite passed in
        4,036 s (67 minutes), and the mutant step stopped when the machine's
        disk filled.
      - Each mutant copy kept its built bench, about 230 MB a row. The

@@ -152,7 +152,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | merge output order and release rule, at 8a6e2a5 | proved at small sizes | bounded to depth 11 (16 channels, 4 live, 8-bit time); covers reach a tile-time wrap | `make formal` |
 | matcher emits each hit once, lowest matching ID, at 8a6e2a5 | proved at small sizes | at most once and in order: full proof by k-induction (8-bit tile time, 3-bit `LATENCY` and `PRE`, 4-bit `POST`, G of 2, 6-bit trigger IDs, eight slots, no sync, the count and jump sum of dropped sync markers on each record free); covers reach a full trigger table and a tile-time wrap; lowest ID checked by concurrent assertions in simulation only | `make formal`, `make test T=formal_props_matcher_random` |
 | planted formal faults caught, at 9bebd5e | every one | 8 of 8 | `make formal-faults` |
-| CI on an 8-core machine, at 8a6e2a5 | under 30 minutes, under 10,000 s of processor time | 1,684 s (28.1 minutes) and 12,199 s of processor time on a fresh clone with an empty HOME, alone on the machine; 275 passed, 0 failed, 1 known failure (XFAIL). Misses the processor-time budget (see Known issues). Later commits change only the README and the documents | `.ci/run` (`make ci`) |
+| CI on an 8-core machine, at 324aaf3 | under 30 minutes, under 10,000 s of processor time | 2,211 s (36.9 minutes) and 16,116 s of processor time on a fresh clone with an empty HOME, alone on the machine; 275 passed, 0 failed, 1 known failure (XFAIL). Misses both budgets (see Known issues). Later commits change only the time limit of each proof task and the documents | `.ci/run` (`make ci`) |
 | CI on two cores (`taskset -c 0,1`, `JOBS=2` from `nproc`), recorded at 5335744 on the tests and RTL of that time | well under 120 minutes, under 10,000 s of processor time | tests and coverage 4,036 s (67 minutes) and 6,479 s of processor time, 215 passed, 0 failed; the mutant step stopped when the machine's disk filled (see Known issues) | `.ci/run` (`make ci`) |
 | time-stamp alignment, 2 x 2 tile (8 channels a chip), at 8a6e2a5 | 0 ticks | 0 ticks over 5 draws | `make test T=tile_align` |
 | time-stamp alignment, 4 x 4 tile, at c619e06 | 0 ticks over 50 draws | 0 ticks on all 16 chips in every one of 50 draws (five runs of ten, seeds 11 and 41 to 44), deepest chip at 6 hops, 8 channels a chip, 355 to 388 s of processor time a run | `make align-target` |
