@@ -31,6 +31,13 @@ test reaches.
      - Each mutant copy kept its built bench, about 230 MB a row. The
        script now deletes it after the row's run, and the later eight-core
        run passed every row.
+   * - ``make pnr`` as one command has not been run to its end on the
+       current tree.
+     - Each of its twelve unit runs was made with ``make pnr-unit`` on the
+       same layout inputs and checked by the current check, and the
+       per-unit verdicts and ``make -j2 pnr`` were tried on small units. One
+       run of ``make -j3 pnr`` was stopped after an hour to free the
+       machine for CI.
    * - The whole chip has not been laid out, and the 22 cells of top-level
        glue between the units are in no layout.
      - At 64 channels it is far past 40,000 cells, so ``make pnr`` lays it

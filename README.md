@@ -123,11 +123,11 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | flow-control characters on a saturated link, at 8a6e2a5 | under 1% | 0.77% | `make test T=link_throughput` |
 | link delay seen by the receiver, at 8a6e2a5 | k + 1 for k = 0 to 12, every phase | exact for 156 K-groups | `make test T=link_arrival` |
 | merge throughput under backlog, at 8a6e2a5 | one record per cycle | 1.000 | `make test T=merge_backlog` |
-| cells of the chip at 64 channels, at e6ee097 | reported | 433,255 (6.47 mm² with both SRAM macros); channel array 189,303, configuration 78,651 (register file 76,113, command pipeline 2,538), merge 55,124, matcher 34,277, router 25,721, link receivers 13,458 and transmitters 8,439 (four each), timing 10,197, packet builder 8,570, hit buffer 6,168, error collector 3,325, top-level glue 22 | `make synth` |
-| setup slack at 64 MHz before layout, slow / fast corner, at e6ee097 | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.576 ns, the matcher's +10.048 ns | `make synth` |
-| hold slack before layout, fast / slow corner, at e6ee097 | not negative | -0.248 ns fast, -0.601 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.025 ns after the flow's hold repair (183 and 206 cells) | `make synth` |
+| cells of the chip at 64 channels, at 967652f | reported | 433,255 (6.47 mm² with both SRAM macros); channel array 189,303, configuration 78,651 (register file 76,113, command pipeline 2,538), merge 55,124, matcher 34,277, router 25,721, link receivers 13,458 and transmitters 8,439 (four each), timing 10,197, packet builder 8,570, hit buffer 6,168, error collector 3,325, top-level glue 22 | `make synth` |
+| setup slack at 64 MHz before layout, slow / fast corner, at 967652f | not negative | +0.386 ns slow, +0.517 ns fast, on the bound of `disc` to the phase sampling flops in every channel; the hit buffer's worst path +7.576 ns, the matcher's +10.048 ns | `make synth` |
+| hold slack before layout, fast / slow corner, at 967652f | not negative | -0.248 ns fast, -0.601 ns slow before repair, the worst paths into the SRAM data inputs; +0.002 ns and +0.025 ns after the flow's hold repair (183 and 206 cells) | `make synth` |
 | gate-level netlist at 8 channels, from X, at e6ee097 | outputs known from the first reset edge; default-ID bootstrap, register write and read-back, one streaming hit with the stamp, code and CRC-8 of the specification, then fine time on at a sync and one fine-time hit with its stamp and *q*, then delta coding on and a burst of eight close hits decoded to their true times | passes: hit packet 3C 02A14005866740FD 304 cycles after the edge, sync marker 02A2013FC5DC0535, fine-time hit 3C 02A1680193D68896 (stamp A0064F, *q* = 2) 304 cycles after its edge, the burst as 8 records in 5 hit packets (3 pairs in quarter ticks), simulation 302 s; the netlist's log equals that of `make gl-sim-rtl` | `make gl-sim` |
-| layout of all twelve units, each alone, at 5af48fe (channel array at f8cf016), checked again at 967652f | every net routed with parasitics, 0 DRC, min and max delays on every port, no unclocked register or unconstrained endpoint, slack not negative at both corners | twelve of twelve pass, rows below | `make pnr` |
+| layout of all twelve units, each alone, at 5af48fe (channel array at f8cf016, reset synchronizer at 505930d), checked again with the check of 967652f | every net routed with parasitics, 0 DRC, min and max delays on every port, no unclocked register or unconstrained endpoint, slack not negative at both corners | twelve of twelve pass, rows below. The units ran as `make pnr-unit`, three at a time; `make pnr` as one command was not run to its end on this tree | `make pnr` |
 | layout of the hit buffer (both SRAM macros, 9,079 cells) | the same | passes: setup +0.974 / +1.959 ns, hold +0.026 / +0.254 ns | `make pnr-unit PNR_UNIT=nbk_hit_buffer` |
 | layout of the link transmitter (3,083 cells), `rst` at depth 1 | the same | passes: setup +0.260 / +1.438 ns, hold +0.167 / +0.339 ns | `make pnr-unit PNR_UNIT=nbk_link_tx` |
 | layout of the link receiver (4,850 cells), `rst` at depth 1 | the same | passes: setup +0.491 / +1.784 ns, hold +0.130 / +0.338 ns | `make pnr-unit PNR_UNIT=nbk_link_rx` |
@@ -138,7 +138,7 @@ so no ECO or metal-change script is kept. The open items are in Known issues.
 | layout of the merge at 16 channels (25,405 cells) | the same | passes: setup +0.825 / +1.913 ns, hold +0.181 / +0.682 ns | `make pnr-unit PNR_UNIT=nbk_merge` |
 | layout of the matcher (41,332 cells) | the same | passes: setup +1.448 / +2.115 ns, hold +0.021 / +0.470 ns | `make pnr-unit PNR_UNIT=nbk_matcher` |
 | layout of the configuration unit at 8 channels (48,731 cells) | the same | passes: setup +1.034 / +1.964 ns, hold +0.070 / +0.519 ns | `make pnr-unit PNR_UNIT=nbk_config` |
-| layout of the reset synchronizer (12 cells, fixed 140 um die), at 967652f | the same | passes: setup +0.846 / +1.940 ns, hold +0.255 / +0.849 ns | `make pnr-unit PNR_UNIT=nbk_reset_sync` |
+| layout of the reset synchronizer (12 cells, fixed 140 um die), at 505930d | the same | passes: setup +0.846 / +1.940 ns, hold +0.255 / +0.849 ns | `make pnr-unit PNR_UNIT=nbk_reset_sync` |
 | layout of the channel array at 8 channels with the phase clocks (37,421 cells) | the same, and sampling-instant spread within its budget | passes: setup +0.191 / +0.435 ns (the bound on `disc`), hold +0.040 / +0.613 ns | `make pnr-unit PNR_UNIT=nbk_channel_array` |
 | spread of the four sampling instants (clock arrival less p x T/4 less the delay of `disc`) at each channel's sampling flops, channel array at 8 channels, at f8cf016 | within 390 ps at both corners | passes: 38.5 ps slow (channel 7), 85.4 ps fast (channel 3); before the phase balance took the extraction rules' wire resistance, 437.1 ps slow | `make pnr-phase-spread PNR_UNIT=nbk_channel_array` |
 | route protocol models, recorded at 8acea90 (the models are unchanged since) | no loss, duplication, reordering or deadlock | pass: `route.m` 1,755,513 states (112 s), `route_cmd.m` 5,387, `route_cut.m` 9,581, `route_pipe.m` 741; 3 min 21 s in all on a loaded machine | `make model` |
